@@ -133,8 +133,8 @@ is outstanding. Nothing waits for response ready. Each queue entry counts the fe
 delayed it, and a fence is held while an entry with a count of two is still pending, so no
 request is delayed by more than two fences.
 
-The protocol between fences, walks, installs and responses was model-checked before this RTL
-was written. The models and their findings are described in the ordering note.
+The protocol between fences, walks, installs and responses is model-checked. The models and
+their findings are described in Ordering and replay, under Model checking.
 
 Activity
 --------

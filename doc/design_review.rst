@@ -7,9 +7,8 @@ they could show. A second reading of the plan later added the cases marked S1 to
 read-through of the translation-path RTL added the cases marked T1 to T4. Every row below
 held for the plan or the RTL as it stood, and the plan or the RTL was changed as stated.
 
-Top-level tests are cocotb tests in ``dv/top`` (``top_tests``, ``fence_tests`` and
-``qchannel_tests``), run on both builds by ``make test``. Unit tests are in ``dv/unit``. The
-Murphi models are in ``model`` and run by ``make model``.
+Top-level tests are the cocotb tests in ``dv/top``, run on both builds by ``make test``. Unit
+tests are in ``dv/unit``. The Murphi models are in ``model`` and run by ``make model``.
 
 .. list-table::
    :header-rows: 1
@@ -71,7 +70,8 @@ Murphi models are in ``model`` and run by ``make model``.
        level-1 child is installed.
      - serious
      - Overlap invalidation only within a level, and no-multi-hit is stated per level.
-     - Walk-cache checker and the ``walk_cache`` proof (no two matching entries of one
+     - ``WalkCacheReuseTest`` (a new 2 MiB region under a cached level-2 entry reads two
+       PTEs), walk-cache checker and the ``walk_cache`` proof (no two matching entries of one
        level), ``ActivityTest`` (read fraction on the two-hart trace)
    * - R9
      - With installs ahead of lookups and the walk-cache probe in its own cycle, a contended

@@ -6,9 +6,8 @@ port and a data port, so the block has four translation ports. A hart also drive
 and a fence port that carries SFENCE.VMA. Page-table entries are read through one AXI4 read
 manager, and a Q-Channel lets the power controller stop the block when it is idle.
 
-This note gives everything that can be seen at the ports. It is written so that the block can
-be verified from it alone. Translation follows the RISC-V privileged specification (Sv39,
-Svnapot and Svade), and we only restate it where the block chooses between legal behaviours.
+Translation follows the RISC-V privileged specification (Sv39, Svnapot and Svade), and we only
+restate it where the block chooses between legal behaviours.
 
 Builds
 ------
@@ -34,15 +33,15 @@ There is one clock (``clk``, 333 MHz) and one synchronous active-low reset (``rs
 The reset is also the AXI ARESETn, so the AXI subordinate must be reset together with the
 block. A read issued before a reset must never return after it.
 
-The reset is synchronous. From the first rising edge of ``clk`` with ``rst_n`` low until
-reset ends, every ready output (``req_ready``, ``fence_ready``) and every valid output
-(``rsp_valid``, ``fence_done``, ``m_axi_arvalid``) is low, and ``qaccept_n`` and ``qdeny``
-are low. In the first cycle of reset these outputs still hold their values from before it.
-The AXI subordinate takes the same synchronous reset at that edge, so it never sees the
-ARVALID of that cycle. Reset clears every queue, every valid bit, every satp copy and the fence
-epoch. A request or fence presented in the first cycle after reset is handled normally. It
-is accepted as soon as ``req_ready`` (or ``fence_ready``) is high, which is at most five cycles
-after reset ends when ``qreq_n`` is high.
+From the first rising edge of ``clk`` with ``rst_n`` low until reset ends, every ready output
+(``req_ready``, ``fence_ready``) and every valid output (``rsp_valid``, ``fence_done``,
+``m_axi_arvalid``) is low, and ``qaccept_n`` and ``qdeny`` are low. In the first cycle of reset
+these outputs still hold their values from before it. The AXI subordinate takes the same
+synchronous reset at that edge, so it never sees the ARVALID of that cycle. Reset clears every
+queue, every valid bit, every satp copy and the fence epoch. A request or fence presented in
+the first cycle after reset is handled normally. It is accepted as soon as ``req_ready`` (or
+``fence_ready``) is high, which is at most five cycles after reset ends when ``qreq_n`` is
+high.
 
 Ports
 -----
@@ -185,11 +184,12 @@ translations for one page at once.
 ASIDs are local to a hart, as in the privileged specification. A cached translation is used
 only by the hart whose walk read it, unless the other hart's walk read an identical
 translation. The two harts may therefore use one ASID for different address spaces. A global
-translation read by both harts' walks is identical whatever ASID each hart runs under. No
-translation is cached from a walk whose hart changed satp while the walk was in flight,
-although the walk still answers the requests that started it, and non-leaf PTEs it read before
-the change may be cached. A request whose hart has changed satp since the transfer is
-translated by a walk from its own root and uses no cached translation.
+translation read by both harts' walks is identical whatever ASID each hart runs under. A walk
+caches no translation for a hart that changed satp while the walk was in flight, although it
+still answers that hart's requests. A walk shared by both harts still caches for the other
+hart when that hart's satp is unchanged, and non-leaf PTEs read before the change may be
+cached. A request whose hart has changed satp since the transfer is translated by a walk from
+its own root and uses no cached translation.
 
 A satp write on one hart takes effect for that hart's requests transferred from the next
 cycle on. It is not acknowledged and it orders nothing else. Software issues SFENCE.VMA after
@@ -207,13 +207,26 @@ Case                                            Response valid in cycle
 =============================================== ==================================
 passthrough or micro-TLB hit                    1
 shared-TLB hit                                  3
-three-level walk, 20-cycle memory, uncontended  66 (target at most 70)
+three-level walk, 20-cycle memory, uncontended  at most 70
 same, four ports missing in one cycle           at most 70 for every request that
                                                 finds a free walker or an equal walk
 =============================================== ==================================
 
-A request that finds every walker busy with other pages waits for one, so with four different
-pages the third and later requests answer one walk later.
+A request that finds every walker busy with other pages waits for one. With four different
+pages missed in one cycle, the requests beyond the number of walkers therefore answer one or
+more walks later.
+
+``LatencyTest`` (``make test``) measured these walk latencies:
+
+=============================================== ================= =================
+Case                                            small             large
+=============================================== ================= =================
+uncontended                                     66                66
+four ports in one cycle, requests that find a   66                67
+walker or an equal walk
+four different pages in one cycle, each         66, 134, 202, 249 66, 67, 134, 135
+response
+=============================================== ================= =================
 
 On micro-TLB hits, with ``rsp_ready`` held high, every port takes one request per cycle.
 
@@ -289,22 +302,30 @@ AXI read port
 The block is a read-only AXI4 manager with a 64-bit data bus and a one-bit ID. The walker
 index is the ARID, so the small build only uses ID 0. Every read fetches one PTE.
 
-================== ===============================================
-Signal             Value
-================== ===============================================
-``m_axi_arlen``    0 (one beat)
-``m_axi_arsize``   3 (8 bytes)
-``m_axi_arburst``  1 (INCR)
-``m_axi_arlock``   0
-``m_axi_arcache``  0010 (normal, non-cacheable)
-``m_axi_arprot``   001 (privileged, secure, data)
-``m_axi_araddr``   PTE address, 8-byte aligned
-``m_axi_rready``   1
-================== ===============================================
+================== ===== ========= =========================================
+Signal             Width Direction Value
+================== ===== ========= =========================================
+``m_axi_arvalid``  1     out       read address valid
+``m_axi_arready``  1     in        read address ready
+``m_axi_arid``     1     out       walker index
+``m_axi_araddr``   56    out       PTE address, 8-byte aligned
+``m_axi_arlen``    8     out       0 (one beat)
+``m_axi_arsize``   3     out       3 (8 bytes)
+``m_axi_arburst``  2     out       1 (INCR)
+``m_axi_arlock``   1     out       0
+``m_axi_arcache``  4     out       0010 (normal, non-cacheable)
+``m_axi_arprot``   3     out       001 (privileged, secure, data)
+``m_axi_rvalid``   1     in        read data valid
+``m_axi_rready``   1     out       1
+``m_axi_rid``      1     in        ID of the read it answers
+``m_axi_rdata``    64    in        PTE
+``m_axi_rresp``    2     in        response (see below)
+``m_axi_rlast``    1     in        must be high on every beat
+================== ===== ========= =========================================
 
-At most one read per ID is outstanding. The subordinate may return the two IDs in either
-order. ``m_axi_rlast`` must be high on every beat. An R beat with RRESP SLVERR or DECERR ends
-that walk with an access fault. EXOKAY is not expected and is treated as an error.
+At most one read per ID is outstanding. The subordinate may return the two IDs in either order.
+An R beat with RRESP SLVERR or DECERR ends that walk with an access fault. EXOKAY is not
+expected and is treated as an error.
 
 Q-Channel
 ---------
@@ -322,8 +343,8 @@ controller raises ``qreq_n`` again and the block lowers ``qdeny``.
 
 After an accept the block is stopped, and the clock may be stopped. The ports stay closed and
 no memory is read. When ``qreq_n`` rises, the block clears every cached translation, cached
-non-leaf PTE, satp copy and replacement bit in one cycle, because the SRAM may have lost its contents, then raises
-``qaccept_n`` and reopens the ports.
+non-leaf PTE, satp copy and replacement bit in one cycle, because the SRAM may have lost its
+contents, then raises ``qaccept_n`` and reopens the ports.
 
 ``qactive`` is the OR of every ``req_valid``, every ``fence_valid`` and a registered busy flag
 that is high while the block is not quiescent. It is combinational, so it rises while the
@@ -337,35 +358,40 @@ opens its ports.
 Where requests meet
 -------------------
 
-================================================= ===============================================
-Case                                              Outcome
-================================================= ===============================================
-two ports miss the same page                      their order is free; identical misses under
-                                                  equal satp share one walk
-two harts miss one page under different satp      never share a walk; each gets its own
-                                                  hart's translation
-hart changes satp while its miss is in flight     the request is answered under the satp
-                                                  captured at transfer; nothing is cached
-fence while a PTE read is in flight               the read completes and is discarded; the
-                                                  request is translated again after the fence
-fence while a response waits for ready            the response may be withdrawn and comes back
-                                                  after the fence (see Responses)
-fence and request transferred in one cycle        the request is translated after the fence
-both harts' fences in one cycle                   both are accepted; each gets its own done
-fence while another fence is running              accepted unless held; each completes on
-                                                  its own
-request or fence while the Q-Channel is closing   one may still be transferred in the first
-                                                  cycle the synchronized ``qreq_n`` is low, and
-                                                  the block then denies; later ones wait until
-                                                  the ports reopen
-AXI error on one walk, other walk in flight       only the requests of the failed walk get an
-                                                  access fault
-reset with walks in flight                        everything is dropped; the subordinate is
-                                                  reset too, so no R beat of the old walk
-                                                  arrives after reset
-page table changed without a fence                either the old or the new translation may be
-                                                  returned, never a mix of the two PTEs
-================================================= ===============================================
+=============================================== ================================================
+Case                                            Outcome
+=============================================== ================================================
+several ports look up the shared TLB in one     The shared TLB serves one lookup per cycle,
+cycle                                           round-robin over the ports. The order between
+                                                ports is free.
+two ports miss the same page                    Their order is free. Identical misses under
+                                                equal satp share one walk.
+two harts miss one page under different satp    They never share a walk. Each gets its own
+                                                hart's translation.
+hart changes satp while its miss is in flight   The request is answered under the satp
+                                                captured at transfer. Nothing is cached for
+                                                that hart (see Caching).
+both walkers want the AR channel in one cycle   The older walk's read goes first.
+fence while a PTE read is in flight             The read completes and is discarded. The
+                                                request is translated again after the fence.
+fence while a response waits for ready          The response may be withdrawn and comes back
+                                                after the fence (see Responses).
+fence and request transferred in one cycle      The request is translated after the fence.
+both harts' fences in one cycle                 Both are accepted, and each gets its own done.
+fence while another fence is running            It is accepted unless held (see Fences), and
+                                                each completes on its own.
+request or fence while the Q-Channel is closing One may still be transferred in the first cycle
+                                                the synchronized ``qreq_n`` is low, and the
+                                                block then denies. Later ones wait until the
+                                                ports reopen.
+AXI error on one walk, other walk in flight     Only the requests of the failed walk get an
+                                                access fault.
+reset with walks in flight                      Everything is dropped. The subordinate is reset
+                                                too, so no R beat of the old walk arrives after
+                                                reset.
+page table changed without a fence              Either the old or the new translation may be
+                                                returned, never a mix of the two PTEs.
+=============================================== ================================================
 
 Activity
 --------

@@ -9,7 +9,7 @@ entry back to pending instead of waiting for the hart to take it. The fence
 completes once the shared TLB has applied it and no stale walk is
 outstanding.
 
-We checked these rules in two Murphi models before the RTL was written. The
+We checked these rules in two Murphi models. The
 message model covers fences, satp writes, walks, installs and replay across
 both harts. The pipeline model follows one shared-TLB set cycle by cycle.
 The rules below are the ones the models were run with.
@@ -177,7 +177,7 @@ Both models run with ``make model`` (rumur, generated C compiled with
        entry per port, one shared-TLB set of two ways, one walker, one
        install buffer, one PTE with two values, two roots under one ASID
      - 4,016,066
-     - 112 s
+     - 112 s and 236 s in two runs
    * - ``bg_stlb_pipe``
      - one shared-TLB set of two ways, two 4 KiB pages and a 2 MiB page over
        both, one requesting port with a micro-TLB entry, install buffer,
@@ -235,54 +235,71 @@ Decisions taken in the models
 Findings
 ~~~~~~~~
 
+Each counterexample below is also a test of the RTL.
+
 .. list-table::
    :header-rows: 1
 
    * - Case
      - Model
      - Outcome
+     - Test
    * - Lookup granted in the cycle a global clear or scan clears the valid
        bits, done at that edge
      - pipeline
      - Stale hit after done. Fixed by pulsing ``stlb_done`` in the cycle
        after the clearing edge.
+     - shared-TLB unit tests ``fence_global`` and ``fenced_hit_is_miss``
    * - Install granted in stage 0 in the acceptance cycle, written in the next
        cycle at the global clear edge
      - pipeline
      - Pre-fence leaf survives. Fixed by dropping that install as well.
+     - shared-TLB unit test ``installs_dropped_at_accept``
    * - Refill written in the acceptance cycle
      - pipeline
      - Pre-fence leaf survives in the micro-TLB. The rule against it is
        required.
+     - ``AcceptanceRefillTest``, ``RefillRaceTest``
    * - Buffered install kept across acceptance
      - both
      - Pre-fence leaf installed after the clear. The drop is required.
+     - ``QueuedInstallTest``, shared-TLB unit test
+       ``installs_dropped_at_accept``
    * - Translated entries not sent back at acceptance
      - message
      - Pre-fence response delivered after done. The replay is required.
+     - ``FenceBackpressureTest``, ``WithdrawnResponseTest``
    * - Install written for every attached hart instead of the live-satp ones
      - message
      - Old root's leaf hit by the new address space after the ASID fence.
        The gate is required.
+     - ``RootChangeFenceTest``
    * - Lookup ignoring the hart mask
      - message
      - Hart 0 hits hart 1's leaf of another root under the same ASID.
+     - ``SharedAsidRootsTest``, ``HartLocalAsidTest``, shared-TLB unit test
+       ``hart_mask``
    * - Micro-TLB refill without the satp comparison
      - message
      - Old root's leaf refilled after the satp write.
+     - ``SatpChangeTest``
    * - No fence hold
      - message
      - A lookup answer held across four acceptances aliases its epoch. In the
        RTL an answer lives one cycle, but the hold is also what bounds
        replays.
+     - ``FenceStormTest``, ``ReplayedFenceTest``
    * - Stage 1 install written in the acceptance cycle
      - pipeline
      - Harmless, since the fence's own clear follows. The rule is kept.
+     - no counterexample
    * - Epoch check on shared-TLB lookup answers removed
      - both
      - Harmless, since the covered-hit-as-miss rule already rejects them.
        The check is kept as a second guard.
+     - no counterexample
    * - Completion without waiting for stale walks
      - message
      - Harmless for ordering. The wait is kept so that a walker is free
        again when done is seen.
+     - no counterexample

@@ -1,13 +1,13 @@
 Verification
 ============
 
-We verify the block against one transaction-level reference model, written from the interface
-note and the privileged specification by engineers who did not read the RTL bodies. The model
-translates each request against the page-table image as it stood at each moment, and a
-response is legal when it matches the image at some moment that no covering fence rules out.
-A global or ASID-only fence orders every PTE on the path, and a vaddr fence orders the leaf
-PTE only. The scoreboard also checks per-port order, exactly one response per request, the
-response bound of the interface, fence completion and the reset values of the outputs.
+We verify the block against one transaction-level reference model, written from Bluegrass-TLB
+interface and the privileged specification by engineers who did not read the RTL bodies. The
+model translates each request against the page-table image as it stood at each moment, and a
+response is legal when it matches the image at some moment that no covering fence rules out. A
+global or ASID-only fence orders every PTE on the path, and a vaddr fence orders the leaf PTE
+only. The scoreboard also checks per-port order, exactly one response per request, a response
+bound ``B`` of the interface, fence completion and the reset values of the outputs.
 
 QEMU's riscv64 system emulator cross-checks the model. The project's own S-mode and U-mode
 programs run over page tables from the same generator, and every translation and fault cause
@@ -36,7 +36,7 @@ Testbenches
      - reference model ``dv/model/bg_model``
    * - ``dv/unit/stlb``
      - ``bg_stlb`` at 4 x 2, 32 x 4 and 128 x 4, compared every cycle
-     - cycle model of the shared TLB written from the architecture note
+     - cycle model of the shared TLB written from Bluegrass-TLB microarchitecture
    * - ``dv/unit/ptw``
      - ``bg_ptw`` and ``bg_axi_rd`` with one and two walkers
      - Sv39 walk model written from the privileged specification
@@ -85,11 +85,11 @@ Top-level tests
    * - activity
      - ``ActivityTest`` (the trace below)
 
-Every test runs on both builds with fixed seeds. The design review note maps each review
-finding to its tests. ``RandomTrafficTest`` and ``FenceRandomTest`` take their seeds from
-the environment variable ``BG_SEEDS`` (comma-separated) when it is set, and
-``dv/tests/cases/regression.json`` lists the ten seeds of each that ``make coverage`` runs
-on both builds.
+Every test runs on both builds with fixed seeds. The table in Design review maps each review
+finding to its tests. ``RandomTrafficTest`` and ``FenceRandomTest`` take their seeds from the
+environment variable ``BG_SEEDS`` (comma-separated) when it is set, and
+``dv/tests/cases/regression.json`` lists the ten seeds of each that ``make coverage`` runs on
+both builds.
 
 Formal proofs
 -------------
@@ -304,9 +304,10 @@ it raises ``qreq_n`` and waits for the exit. From the start of the idle window u
   (``install_bus[i].wc_valid``),
 - ``m_axi_arvalid``.
 
-Every one of these signals must also have been high at least once during the trace, which
-shows that the testbench samples live nets. Each port then sends the first 16 requests of its
-stream again, which checks that the block translates after the exit. These are not counted in the read fraction.
+Every one of these signals must also have been high at least once during the trace, which shows
+that the testbench samples live nets. Each port then sends the first 16 requests of its stream
+again, which checks that the block translates after the exit. These are not counted in the read
+fraction.
 
 ``make test`` gave these figures, and both builds passed every idle check.
 
@@ -342,9 +343,10 @@ The first runs of the trace showed the leaf PTEs of the two kernel pages that bo
 read again on 30 of the 32 timer ticks in the small build and 26 in the large one. An install
 of a global page by one hart invalidated the other hart's copy, because the identical-install
 compare included the ASID field. The compare now ignores the ASID of two global entries (see
-the architecture note), and each of those leaves is read once by each hart. The remaining
-repeated reads are of array pages in the small build (9 for hart 0 and 6 for hart 1 in the
-second pass), whose shared TLB holds 128 entries, fewer than the two harts' arrays alone.
+Match rule in Bluegrass-TLB microarchitecture), and each of those leaves is read once by each
+hart. The remaining repeated reads are of array pages in the small build (9 for hart 0 and 6
+for hart 1 in the second pass), whose shared TLB holds 128 entries, fewer than the two harts'
+arrays alone.
 
 Coverage
 --------
@@ -445,9 +447,9 @@ It took 1,053 s of wall time, every simulation passed, and the target passed.
      - 70 of 70
 
 The one branch missed in the small build is the else arm of the scan age update in
-``bg_stlb``: a vaddr scan step that has already waited one cycle is never held back again by
-an install in stage 1. An install in stage 1 in the cycle after a scan step has waited behind
-a lookup would reach it.
+``bg_stlb``. It is taken when a vaddr scan step that has already waited one cycle is held back
+again by an install in stage 1, and no run of the small build puts an install in stage 1 in the
+cycle after a scan step has waited behind a lookup.
 
 Known limits of the figures:
 

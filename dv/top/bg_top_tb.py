@@ -394,7 +394,8 @@ class BgTopEnv(uvm_env):
 
     def response_bound(self, memory_latency: int) -> int:
         """Response bound of the interface specification for a memory latency."""
-        return 3 * 8 * (3 * memory_latency + 20) + 2 * (self.build.stlb_sets + memory_latency + 8)
+        walks = 3 * 8 * (3 * memory_latency + 20)
+        return walks + 2 * (2 * self.build.stlb_sets + memory_latency + 8)
 
     def load_words(self, words: Dict[int, int]):
         """Change PTEs now, in memory and in the history the scoreboard reads."""

@@ -136,7 +136,7 @@ the memory returns each R beat 20 cycles after the AR transfer.
 | global fence, no walk in flight | 4 | 2 | 2 | `test` (`FenceLatencyTest`) |
 | ASID-only fence, no walk in flight | sets + 4 (36, 132) | 35 | 131 | `test` (`FenceLatencyTest`) |
 | vaddr fence, no walk in flight | interface bound | 4 | 4 | `test` (`FenceLatencyTest`) |
-| worst response under back-to-back fences from both harts | bound printed by the test (2,040, 2,232) | 290 | 398 | `test` (`FenceStormTest`) |
+| worst response under back-to-back fences from both harts | bound `B` of the interface (2,104, 2,488) | 290 | 398 | `test` (`FenceStormTest`) |
 | walk-cache reuse: PTE reads per miss in a walked 2 MiB region | 1 | 1 | 1 | `test` (`WalkCacheReuseTest`) |
 | Q-Channel accept after QREQn falls, idle block | none | 4 | 4 | `test` (`QChannelIdleTest`) |
 | shared-TLB and walk-cache read fraction, two-hart trace | 0.15 at most | 0.0025 | 0.0022 | `test` (`ActivityTest`) |
