@@ -23,7 +23,7 @@ GATES_TARGETS := $(addprefix gates-,$(BUILDS))
 MODEL_TARGETS := $(addprefix model-,$(MODELS))
 FORMAL_TARGETS := $(addprefix formal-,$(PROOFS))
 
-.PHONY: all lint elab test coverage formal synth pnr model qemu mutants clean
+.PHONY: all lint elab test coverage soak formal synth pnr model qemu mutants clean
 .PHONY: $(LINT_TARGETS) $(ELAB_TARGETS) $(SYNTH_TARGETS) $(PNR_TARGETS) $(MODEL_TARGETS)
 .PHONY: $(FORMAL_TARGETS)
 .PHONY: gates $(GATES_TARGETS)
@@ -66,6 +66,12 @@ qemu:
 # build of every top-level and unit test.
 coverage:
 	$(PYTHON) scripts/coverage.py --jobs $(JOBS)
+
+# The two random tests on the further seeds of dv/tests/cases/soak.json, outside CI.
+soak:
+	mkdir -p $(BUILD_DIR)/soak
+	$(PYTHON) -m pytest -n $(JOBS) -o cache_dir=$(BUILD_DIR)/soak/.pytest_cache \
+	  --junitxml=$(BUILD_DIR)/soak/results.xml dv/top/soak_random.py
 
 # FORMAL
 # sby leaves a file named after the result in its work folder. Anything but PASS fails.
@@ -129,14 +135,29 @@ $(PNR_TARGETS): pnr-%:
 	exit $$timing
 
 # GATE-LEVEL SIMULATION
-# Runs on the netlist that make synth-<build> left, with the flow's cell models and our own
-# macro models, and never starts a synthesis itself.
+# Runs on the netlist that make synth-<build> or make pnr-<build> left, with the flow's cell
+# models and our own macro models, and never starts a synthesis or a layout itself.
+GATES_ROUTED_TARGETS := $(addprefix gates-routed-,$(BUILDS))
+GATES_JOBS ?= 2
+GATES_SIZES_small := small
+GATES_SIZES_large := large-layout
+GATES = $(PYTHON) dv/gates/run_gates.py $* --flow-home $(FLOW_HOME) --jobs $(GATES_JOBS)
+
+.PHONY: gates-routed $(GATES_ROUTED_TARGETS)
+
 gates: $(GATES_TARGETS)
 
 $(GATES_TARGETS): gates-%:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME must point to the OpenROAD flow"; exit 1; }
-	$(PYTHON) dv/gates/run_gates.py $* --flow-home $(FLOW_HOME) --work $(BUILD_DIR)/gates/$* \
+	$(GATES) --work $(BUILD_DIR)/gates/$* \
 	  --netlist $(BUILD_DIR)/orfs/$*/results/asap7/bg_tlb_$*/base/1_2_yosys.v
+
+gates-routed: $(GATES_ROUTED_TARGETS)
+
+$(GATES_ROUTED_TARGETS): gates-routed-%:
+	@test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME must point to the OpenROAD flow"; exit 1; }
+	$(GATES) --stage routed --sizes $(GATES_SIZES_$*) --work $(BUILD_DIR)/gates-routed/$* \
+	  --netlist $(LAYOUT_HOME)/results/asap7/bg_tlb_$*/base/6_final.v
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -13,13 +13,20 @@ from cocotb_tools.runner import Verilator  # noqa: E402
 ROOT = bg_runner.ROOT
 GATES_DIR = ROOT / "dv" / "gates"
 MACRO_MODELS = sorted((ROOT / "rtl" / "asap7").glob("*.sv"))
+ICG_MODEL = GATES_DIR / "bg_icg_model.sv"
 LIBRARY_GROUPS = ("AO", "INVBUF", "OA", "SIMPLE", "SEQ")
+THRESHOLD_FLAVOURS = {"R": "RVT", "L": "LVT", "SL": "SLVT"}
+FLAVOUR = re.compile(r"_ASAP7_75t_([A-Z]+)$")
 
 # Verilator builds of a flat netlist warn on every cell, and the netlist has no timescale.
 NETLIST_BUILD_ARGS = ["-Wno-fatal", "-Wno-lint", "-Wno-style",
-                      "--timescale", "1ns/1ps", "-j", "2", "-CFLAGS", "-O1",
+                      "--timescale", "1ns/1ps", "-CFLAGS", "-O1",
                       "--x-initial", "unique", "--x-assign", "unique"]
 PORT = re.compile(r"^\s*(?:input|output)\s+(?:\[[0-9:]+\]\s*)?([A-Za-z_][A-Za-z0-9_]*)\s*;")
+MODULE = re.compile(r"^\s*module\s+([A-Za-z_][A-Za-z0-9_$]*)", re.MULTILINE)
+INSTANCE = re.compile(r"^\s*([A-Za-z_][A-Za-z0-9_$]*)\s+(?:\\\S+|[A-Za-z_][A-Za-z0-9_$]*)\s*\(",
+                      re.MULTILINE)
+KEYWORDS = {"module", "else", "begin", "end", "assign", "always", "initial"}
 
 
 class PortsOnlyVerilator(Verilator):
@@ -33,37 +40,70 @@ class PortsOnlyVerilator(Verilator):
         return commands
 
 
-def stdcell_libraries(flow_home):
-    """Slow-corner RVT Liberty files of the cell groups that synthesis maps to."""
+def cell_types(netlist):
+    """Module names the netlist instantiates but does not define."""
+    text = netlist.read_text()
+    return set(INSTANCE.findall(text)) - set(MODULE.findall(text)) - KEYWORDS
+
+
+def defined_modules(files):
+    modules = {}
+    for path in files:
+        for name in MODULE.findall(path.read_text(errors="replace")):
+            modules.setdefault(name, path)
+    return modules
+
+
+def stdcell_libraries(flow_home, cells):
+    """Slow-corner Liberty files of every cell group in each threshold flavour the netlist uses."""
     folder = flow_home / "platforms" / "asap7" / "lib" / "NLDM"
+    flavours = {match.group(1) for match in map(FLAVOUR.search, cells) if match}
+    unknown = flavours - THRESHOLD_FLAVOURS.keys()
+    if unknown:
+        raise SystemExit(f"cells of an unknown threshold flavour: {sorted(unknown)}")
     libraries = []
-    for group in LIBRARY_GROUPS:
-        found = sorted(folder.glob(f"asap7sc7p5t_{group}_RVT_SS_nldm_2*.lib*"))
-        if len(found) != 1:
-            raise SystemExit(f"{len(found)} Liberty files of the {group} cells in {folder}")
-        libraries += found
+    for flavour in sorted(THRESHOLD_FLAVOURS[tag] for tag in flavours):
+        for group in LIBRARY_GROUPS:
+            found = sorted(folder.glob(f"asap7sc7p5t_{group}_{flavour}_SS_nldm_2*.lib*"))
+            if len(found) != 1:
+                raise SystemExit(f"{len(found)} Liberty files of the {group} {flavour} cells "
+                                 f"in {folder}")
+            libraries += found
     return libraries
 
 
-def stdcell_models(flow_home):
+def stdcell_models(flow_home, cells):
+    """The flow's cell models and our own macro models that define the cells of the netlist.
+    The platform ships Verilog for RVT cells only, so an LVT or SLVT cell stops the run here."""
     folder = flow_home / "platforms" / "asap7" / "verilog" / "stdcell"
-    models = sorted(folder.glob("*RVT*.v")) + [folder / "empty.v"]
-    missing = [model for model in models if not model.exists()]
-    if len(models) < 2 or missing:
-        raise SystemExit(f"ASAP7 cell models missing in {folder}")
-    return models
+    models = defined_modules(sorted(folder.glob("asap7sc7p5t_*.v")) + [folder / "empty.v"]
+                             + MACRO_MODELS)
+    missing = sorted(cells - models.keys())
+    if missing:
+        raise SystemExit(f"no simulation model in {folder} or rtl/asap7 for "
+                         f"{len(missing)} cell types: {' '.join(missing)}")
+    return sorted({models[cell] for cell in cells})
 
 
-def flatten(netlist, flow_home, work):
-    """Map the cells to Yosys gates from their Liberty functions for Verilator."""
+def flatten(netlist, flow_home, work, cells):
+    """Map the cells to Yosys gates from their Liberty functions for Verilator. Cells without
+    a function (clock gates) and physical-only cells (tap, filler) are left to Verilog models."""
     flat = work / "netlist_flat.v"
-    libraries = " ".join(str(library) for library in stdcell_libraries(flow_home))
-    script = (f"read_liberty -ignore_miss_func {libraries}; read_verilog {netlist}; "
-              f"hierarchy -top bg_tlb_top; flatten; write_verilog -noattr {flat}")
+    libraries = " ".join(str(library) for library in stdcell_libraries(flow_home, cells))
+    physical = flow_home / "platforms" / "asap7" / "verilog" / "stdcell" / "empty.v"
+    script = (f"read_liberty -ignore_miss_func {libraries}; "
+              f"read_verilog -noblackbox {physical}; "
+              f"read_verilog {netlist}; hierarchy -top bg_tlb_top; flatten; "
+              f"write_verilog -noattr {flat}")
     log = work / "flatten.log"
     result = subprocess.run(["yosys", "-q", "-l", str(log), "-p", script])
     if result.returncode != 0 or not flat.exists():
         raise SystemExit(f"Yosys could not flatten {netlist}, see {log}")
+    own_models = defined_modules([*MACRO_MODELS, ICG_MODEL])
+    missing = sorted(cell_types(flat) - own_models.keys())
+    if missing:
+        raise SystemExit(f"{len(missing)} cell types have neither a Liberty function nor a "
+                         f"model of our own: {' '.join(missing)}")
     return flat
 
 
@@ -77,7 +117,7 @@ def public_ports(flat, work):
     return control
 
 
-def run_cocotb(build, flat, work, testcase):
+def run_cocotb(sizes, flat, work, testcase, jobs):
     """One top-level test on the flat netlist, random initial state as in the RTL runs."""
     build_dir = work / "verilator"
     test_dir = work / testcase
@@ -87,10 +127,9 @@ def run_cocotb(build, flat, work, testcase):
     runner = PortsOnlyVerilator()
     try:
         runner.build(
-            sources=[public_ports(flat, work), flat, *MACRO_MODELS,
-                     GATES_DIR / "bg_icg_model.sv"],
+            sources=[public_ports(flat, work), flat, *MACRO_MODELS, ICG_MODEL],
             hdl_toplevel="bg_tlb_top",
-            build_args=NETLIST_BUILD_ARGS,
+            build_args=[*NETLIST_BUILD_ARGS, "-j", str(jobs)],
             build_dir=build_dir,
             always=True,
         )
@@ -103,7 +142,7 @@ def run_cocotb(build, flat, work, testcase):
             hdl_toplevel_lang="verilog",
             testcase=[testcase],
             plusargs=bg_runner.PLUSARGS,
-            extra_env={"BG_BUILD": build},
+            extra_env={"BG_BUILD": sizes},
             build_dir=build_dir,
             test_dir=test_dir,
             results_xml=str(results),
@@ -124,10 +163,10 @@ def run_cocotb(build, flat, work, testcase):
     return None
 
 
-def run_reset_from_x(netlist, flow_home, work):
+def run_reset_from_x(netlist, flow_home, work, cells):
     """Icarus keeps every flop at X until reset, unlike Verilator."""
     image = work / "reset_x.vvp"
-    sources = [GATES_DIR / "bg_reset_x_tb.sv", netlist, *MACRO_MODELS, *stdcell_models(flow_home)]
+    sources = [GATES_DIR / "bg_reset_x_tb.sv", netlist, *stdcell_models(flow_home, cells)]
     compile_log = work / "reset_x_compile.log"
     with open(compile_log, "w") as log:
         result = subprocess.run(["iverilog", "-g2012", "-s", "bg_reset_x_tb", "-o", str(image),
@@ -145,42 +184,49 @@ def run_reset_from_x(netlist, flow_home, work):
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Gate-level runs of a synthesized build")
+    parser = argparse.ArgumentParser(description="Gate-level runs of a synthesized or routed build")
     parser.add_argument("build", choices=["small", "large"])
+    parser.add_argument("--stage", choices=["synth", "routed"], default="synth")
     parser.add_argument("--netlist", type=Path, required=True)
     parser.add_argument("--flow-home", type=Path, required=True)
     parser.add_argument("--work", type=Path, required=True)
     parser.add_argument("--test", default="LatencyTest")
+    parser.add_argument("--sizes", help="testbench build settings, if not those of the build")
+    parser.add_argument("--jobs", type=int, default=2)
     args = parser.parse_args()
 
     if not args.netlist.is_file():
-        raise SystemExit(f"no netlist at {args.netlist}, run make synth-{args.build} first")
+        step = "synth" if args.stage == "synth" else "pnr"
+        raise SystemExit(f"no netlist at {args.netlist}, run make {step}-{args.build} first")
     work = args.work.resolve()
     work.mkdir(parents=True, exist_ok=True)
     netlist = args.netlist.resolve()
     flow_home = args.flow_home.resolve()
+    cells = cell_types(netlist)
+    label = f"{args.build} {args.stage}"
+    print(f"BG_GATES {label}: {len(cells)} cell types in {netlist.name}")
 
     failures = []
 
     # RESET FROM X
     start = time.monotonic()
-    failure = run_reset_from_x(netlist, flow_home, work)
-    print(f"BG_GATES {args.build} reset from X: {failure or 'pass'} "
+    failure = run_reset_from_x(netlist, flow_home, work, cells)
+    print(f"BG_GATES {label} reset from X: {failure or 'pass'} "
           f"({time.monotonic() - start:.0f} s)")
     if failure:
         failures.append(failure)
 
     # TOP-LEVEL TEST
     start = time.monotonic()
-    flat = flatten(netlist, flow_home, work)
-    failure = run_cocotb(args.build, flat, work, args.test)
-    print(f"BG_GATES {args.build} {args.test}: {failure or 'pass'} "
+    flat = flatten(netlist, flow_home, work, cells)
+    failure = run_cocotb(args.sizes or args.build, flat, work, args.test, args.jobs)
+    print(f"BG_GATES {label} {args.test}: {failure or 'pass'} "
           f"({time.monotonic() - start:.0f} s)")
     if failure:
         failures.append(failure)
 
     if failures:
-        raise SystemExit(f"gate-level runs of the {args.build} build failed")
+        raise SystemExit(f"gate-level runs of the {label} netlist failed")
 
 
 if __name__ == "__main__":

@@ -45,6 +45,8 @@ class BuildConfig:
 BUILDS = {
     "small": BuildConfig("small", 4, 32, 4, 8, 1),
     "large": BuildConfig("large", 8, 128, 4, 16, 2),
+    # The large build at the reduced sizes of its layout, for the routed netlist.
+    "large-layout": BuildConfig("large-layout", 4, 32, 4, 16, 2),
 }
 
 
