@@ -348,8 +348,9 @@ def baseline(tests, timeout):
 
 def run_rows(rows, timeout, jobs, keep, record):
     WORK.mkdir(parents=True, exist_ok=True)
-    waived = [row for row in rows if row["status"].startswith(("waived", "equivalent"))]
-    active = [row for row in rows if row not in waived]
+    waived = [row for row in rows if row["status"].startswith("waived")]
+    equivalent = [row for row in rows if row["status"].startswith("equivalent")]
+    active = [row for row in rows if row not in waived and row not in equivalent]
 
     clean = baseline({row["test"] for row in active if row["test"]}, timeout)
     results = {}
@@ -360,16 +361,22 @@ def run_rows(rows, timeout, jobs, keep, record):
         else:
             ready.append(row)
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+    # An equivalence claim is proved again on every run, beside the mutants, so a change of
+    # the RTL cannot leave a live mutant marked equivalent.
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs + len(equivalent)) as pool:
+        proofs = {pool.submit(prove, row, jobs): row["id"] for row in equivalent}
         futures = {pool.submit(run_mutant, row, timeout, keep): row["id"] for row in ready}
         for future in concurrent.futures.as_completed(futures):
             results[futures[future]] = future.result()
+        proved = {proofs[future]: future.result() for future in proofs}
 
     with (WORK / "results.csv").open("w", newline="") as stream:
         writer = csv.writer(stream, lineterminator="\n")
         writer.writerow(["id", "file", "line", "test", "result"])
         for row in rows:
             result = results.get(row["id"], row["status"])
+            if row["id"] in proved:
+                result = "equivalent" if proved[row["id"]] else "not proved"
             writer.writerow([row["id"], row["file"], row["line"], row["test"], result])
             print(f"{row['id']:>4} {row['file']}:{row['line']} {result}")
 
@@ -381,11 +388,13 @@ def run_rows(rows, timeout, jobs, keep, record):
         write_table(table)
 
     killed = sum(1 for result in results.values() if result == "killed")
-    print(f"{killed} killed, {len(results) - killed} not killed, {len(waived)} waived")
-    return killed == len(results)
+    equal = sum(proved.values())
+    print(f"{killed} killed, {len(results) - killed} not killed, {equal} proved equivalent, "
+          f"{len(proved) - equal} not proved, {len(waived)} waived")
+    return killed == len(results) and equal == len(proved)
 
 
-def prove(row):
+def prove(row, jobs):
     """Apply a mutant to a copy and run its eqy proof against the unchanged RTL."""
     config = ROOT / "dv" / "mutants" / f"equiv_{row['id']}.eqy"
     if not config.exists():
@@ -399,8 +408,10 @@ def prove(row):
         sys.exit(f"mutant {row['id']}: line gone")
     lines[number - 1] = row["new"]
     target.write_text("\n".join(lines))
-    result = subprocess.run(["eqy", "-j", "8", "-f", str(config), "-d",
-                             str(WORK / f"{row['id']}-eqy"), "-f"], cwd=ROOT)
+    with (WORK / f"{row['id']}-eqy.log").open("w") as log:
+        result = subprocess.run(["eqy", "-j", str(jobs), "-f", str(config), "-d",
+                                 str(WORK / f"{row['id']}-eqy"), "-f"],
+                                cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
     print(f"mutant {row['id']}: {'equivalent' if result.returncode == 0 else 'not proved'}")
     return result.returncode == 0
 
@@ -434,7 +445,7 @@ def main():
         chosen = [row for row in rows if row["id"] == arguments.id]
         if not chosen:
             sys.exit(f"unknown mutant id: {arguments.id}")
-        if not prove(chosen[0]):
+        if not prove(chosen[0], 4):
             sys.exit(1)
         return
     if arguments.command == "run":
