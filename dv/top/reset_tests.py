@@ -1,0 +1,722 @@
+import json
+import random
+from collections import Counter
+from itertools import count
+from pathlib import Path
+
+import cocotb
+import pyuvm
+from cocotb.clock import Clock
+from cocotb.triggers import RisingEdge
+
+from bg_model import sv39
+from bg_model.sv39 import PRIV_M, PTE_G, PTE_R, PTE_V, PTE_X
+from bg_top_tb import CLOCK_NS, NUM_HARTS, NUM_PORTS, PageTableRam, metric
+from coverage_tests import HeldArEnv
+from fence_tests import FORMS, OPEN_AFTER_RESET, PPN_FIELD
+from qchannel_tests import Q_STATES, QBase, QMonitor
+from top_tests import (Traffic, choose_access, current_build, fence_item, latency_range,
+                       make_image, request, seeds_to_run)
+
+CASES = json.loads((Path(__file__).resolve().parents[1] / "tests" / "cases" /
+                    "reset.json").read_text())
+TIMEOUT_MS = 200
+
+Q_PHASES = ("Q_REQUEST", "Q_STOPPED", "Q_EXIT", "Q_DENIED", "Q_CONTINUE")
+RESET_KINDS = ("walk", "ar_held", "r_beat", "fence", "backpressure", "random",
+               "again") + Q_PHASES
+
+# Conditions that must have been live at some reset of the run
+REQUIRED_AT_RESET = ("read outstanding", "ar held", "r beat at reset edge",
+                     "ar at reset edge", "fence running", "response held",
+                     "qreq_n low at reset end", "presented in reset",
+                     "reset soon after reset") + Q_PHASES
+
+# Cycles after a closing or stopped Q-Channel output in which fence_ready may still be low
+Q_REOPEN_CYCLES = 4
+
+TABLE_ENTRIES = 512
+
+
+# MEMORY
+class ResetMemory(PageTableRam):
+    """PTE memory whose reset the environment drives.
+
+    The subordinate takes the block's synchronous reset at the first rising edge with rst_n
+    low, so it can still take an AR or send an R beat in the first reset cycle. It can also
+    be reset when rst_n falls, as with an asynchronously asserted ARESETn. To the block that
+    looks like ARREADY and RVALID held low in the first reset cycle, which is also legal.
+    """
+
+    def __init__(self, dut, clock, seed=0, snapshot=False):
+        super().__init__(dut, clock, None, seed=seed, snapshot=snapshot)
+
+    def hold(self, state):
+        for part in (self, self.ar_channel, self.r_channel):
+            part.assert_reset(state)
+
+
+# ENVIRONMENT
+class ResetEnv(HeldArEnv):
+    """Environment with a memory reset at the reset edge or at the fall of rst_n, early
+    presentation in reset, and checks of the first cycle around each reset."""
+
+    def __init__(self, name, parent):
+        super().__init__(name, parent)
+        self.memory_reset_at_edge = True
+        self.force_ar_hold = False
+        self.held_ports = set()
+        self.early_items = {}          # agent -> item presented from a reset cycle on
+        self.first_qreq_n = 1
+        self.at_reset = Counter()
+        self.reset_log = []
+        self.q_closed = set()
+
+    async def start(self, image_words=None, error_words=None, latency=(20, 20), seed=0,
+                    reset_cycles=5, out_of_order=False, r_gap=0.0):
+        dut = self.dut
+        self.history.base = dict(image_words or {})
+        self.history.error_words = set(error_words or ())
+        self.ram = ResetMemory(dut, dut.clk, seed=seed, snapshot=self.snapshot_reads)
+        self.ram.hold(True)
+        self.ram.set_latency(*latency)
+        self.ram.set_order(out_of_order, r_gap)
+        self.scoreboard.latency_bound = self.response_bound(latency[1])
+        self.ram.load(self.history.base)
+        self.ram.error_words = self.history.error_words
+        self.cycle_hooks.append(self.reset_hook)
+        self.monitors.append(self.reset_monitor)
+        self.apply_inputs(initial=True)
+        dut.rst_n.value = 0
+        dut.clk.value = 0
+        self.clock = Clock(dut.clk, CLOCK_NS, unit="ns")
+        self.clock.start(start_high=False)
+        self.reset_window = (1, 1 + reset_cycles)
+        self.reset_starts.append(0)
+        cocotb.start_soon(self.cycle_loop())
+        while self.in_reset:
+            await RisingEdge(dut.clk)
+
+    # RESET SIDE EFFECTS
+    def reset_hook(self, bench, cycle):
+        first_reset_cycle = self.in_reset and cycle == self.reset_starts[-1]
+        edge = self.reset_starts[-1] + 1
+        if first_reset_cycle and not self.memory_reset_at_edge:
+            self.ram.hold(True)
+        if cycle == edge and self.memory_reset_at_edge:
+            self.ram.hold(True)
+
+        if self.in_reset:
+            for agent, item in self.early_items.items():
+                if cycle >= item["from"]:
+                    item.setdefault("presented", cycle)
+                    agent.current = item
+            return
+
+        if cycle == self.reset_ends[-1]:
+            self.first_qreq_n = self.driven["qreq_n"]
+            self.note_reset({"qreq_n low at reset end": not self.first_qreq_n,
+                             "presented in reset": any("presented" in item for item in
+                                                       self.early_items.values())})
+            self.ram.hold(False)
+            self.force_ar_hold = False
+            for port in self.held_ports:
+                self.ports[port].ready_override = None
+            self.held_ports.clear()
+            self.early_items.clear()
+
+    # CHECKS AND RECORDS AROUND RESET
+    def reset_monitor(self, bench, seen, cycle):
+        sb = self.scoreboard
+        if seen["qaccept_n"] == 0 or seen["qdeny"] or self.driven["qreq_n"] == 0:
+            self.q_closed.update(range(cycle, cycle + Q_REOPEN_CYCLES))
+
+        # qactive is combinational, so it follows a presentation in reset as well
+        presented = any(self.driven["req_valid"]) or any(self.driven["fence_valid"])
+        if self.in_reset and presented and not seen["qactive"]:
+            sb.error(f"cycle {cycle}: qactive low in reset with a request or fence presented")
+
+        # Last cycle before reset
+        if not self.in_reset and cycle + 1 == self.reset_window[0]:
+            state = Q_STATES.get((self.driven["qreq_n"], seen["qaccept_n"], seen["qdeny"]))
+            found = {
+                "read outstanding": bool(self.reads),
+                "ar held": bool(seen["arvalid"] and not seen["arready"]),
+                "fence running": bool(sb.open_fence),
+                "response held": any(seen["rsp_valid"][port] and not self.ports[port].rsp_ready
+                                     for port in range(NUM_PORTS)),
+                "request queued": sb.outstanding() > 0,
+            }
+            if state in Q_PHASES:
+                found[state] = True
+            self.note_reset(found)
+
+        # First reset cycle, with the memory still running when it resets at the edge
+        if self.in_reset and cycle == self.reset_starts[-1] and cycle:
+            self.note_reset({"ar at reset edge": bool(seen["arvalid"] and seen["arready"]),
+                             "r beat at reset edge": bool(seen["rvalid"] and seen["rready"])})
+
+        # Every output but qactive is a flop that took the reset at the last reset edge
+        if not self.in_reset and cycle == self.reset_ends[-1]:
+            for name in ("req_ready", "fence_ready", "rsp_valid", "fence_done"):
+                if any(seen[name]):
+                    sb.error(f"cycle {cycle}: {name} {seen[name]} in the first cycle after reset")
+            for name in ("arvalid", "qaccept_n", "qdeny"):
+                if seen[name]:
+                    sb.error(f"cycle {cycle}: {name} high in the first cycle after reset")
+
+    def note_reset(self, found):
+        for name, live in found.items():
+            if live:
+                self.at_reset[name] += 1
+
+
+# STIMULUS
+class PausableTraffic(Traffic):
+    """Traffic that a power-down request can pause until the block is idle."""
+
+    paused = False
+
+    def __call__(self, agent, cycle):
+        if self.paused:
+            return None
+        return super().__call__(agent, cycle)
+
+
+class PowerController:
+    """Q-Channel controller that asks for power-down at random, under traffic for a deny or
+    after draining it for an accept, and can reset the block as a chosen phase begins."""
+
+    def __init__(self, test, rng, settings):
+        self.test = test
+        self.rng = rng
+        self.rate = settings["qchannel_rate"]
+        self.accept_share = settings["accept_share"]
+        self.dwell = settings["stop_dwell"]
+        self.quiet_limit = settings["quiet_limit"]
+        self.enabled = True
+        self.mode = None
+        self.target = None
+        self.started = 0
+        self.wait = 0
+        self.previous = None
+        self.outcomes = Counter()
+
+    def on_reset(self):
+        self.mode = None
+        self.wait = 0
+        self.previous = None
+        self.test.pause(False)
+
+    def quiet(self, bench):
+        sb = bench.scoreboard
+        return (all(agent.current is None and not agent.items for agent in bench.ports)
+                and all(agent.idle() for agent in bench.fences)
+                and not sb.outstanding() and not sb.open_fence and not bench.reads)
+
+    def reached(self, phase):
+        if self.target == phase:
+            self.target = None
+            short = phase in ("Q_REQUEST", "Q_EXIT", "Q_CONTINUE")
+            delay = self.rng.randint(0, 1 if short else 3)
+            self.wait = max(self.wait, delay + 2)
+            self.test.scheduler.fire(delay)
+
+    def __call__(self, bench, cycle):
+        if bench.in_reset or bench.seen is None:
+            return
+        state = Q_STATES.get((bench.qreq_n, bench.seen["qaccept_n"], bench.seen["qdeny"]))
+        entered = state != self.previous
+        self.previous = state
+        if entered and state in ("Q_STOPPED", "Q_DENIED"):
+            self.outcomes[state] += 1
+            low, high = self.dwell if state == "Q_STOPPED" else (0, 4)
+            self.wait = self.rng.randint(low, high)
+            self.reached(state)
+            return
+        if self.wait:
+            self.wait -= 1
+            return
+
+        if state in ("Q_STOPPED", "Q_DENIED"):
+            bench.qreq_n = 1
+            self.mode = None
+            self.test.pause(False)
+            self.reached("Q_EXIT" if state == "Q_STOPPED" else "Q_CONTINUE")
+        elif state == "Q_RUN":
+            self.run(bench, cycle)
+
+    def run(self, bench, cycle):
+        rng = self.rng
+        if self.mode is None:
+            if self.target is None and not (self.enabled and self.test.scheduler.open() and
+                                            rng.random() < self.rate):
+                return
+            if self.target in ("Q_STOPPED", "Q_EXIT"):
+                self.mode = "accept"
+            elif self.target in ("Q_DENIED", "Q_CONTINUE"):
+                self.mode = "deny"
+            else:
+                self.mode = "accept" if rng.random() < self.accept_share else "deny"
+            self.started = cycle
+            self.test.pause(self.mode == "accept")
+            return
+        if self.mode == "accept" and not self.quiet(bench):
+            if cycle - self.started > self.quiet_limit:
+                self.mode = None
+                self.test.pause(False)
+            return
+        bench.qreq_n = 0
+        self.reached("Q_REQUEST")
+
+
+class ResetScheduler:
+    """Chooses each reset's moment by the condition it must land in, asserts it for 1 to 4
+    cycles, and checks the request and fence presented in the first cycle after it."""
+
+    def __init__(self, test, rng, settings, image):
+        self.test = test
+        self.rng = rng
+        self.settings = settings
+        self.image = image
+        rounds = -(-settings["resets_per_seed"] // len(RESET_KINDS))
+        self.plan = []
+        for _ in range(rounds):
+            kinds = list(RESET_KINDS)
+            rng.shuffle(kinds)
+            self.plan += kinds
+        if self.plan[0] == "again":
+            self.plan.append(self.plan.pop(0))
+        self.plan = self.plan[:settings["resets_per_seed"]]
+        self.state = "settle"
+        self.pending = []
+        self.since = 0
+        self.wait = 0
+        self.kind = None
+        self.done = False
+        self.kinds_done = Counter()
+
+    def open(self):
+        return self.state in ("gap", "armed") and not self.done
+
+    def fire(self, delay):
+        if self.state != "armed":
+            return
+        self.state = "delay"
+        self.wait = delay
+        if delay == 0:
+            self.trigger(self.test.env)
+
+    def __call__(self, bench, cycle):
+        if self.state == "reset":
+            if bench.in_reset:
+                if cycle == bench.reset_starts[-1]:
+                    self.in_reset(bench, cycle)
+            elif self.plan and self.plan[0] == "again":
+                # Again while the ports are still opening, which drops this reset's checks
+                self.kind = self.plan.pop(0)
+                self.pending = []
+                self.state = "delay"
+                self.wait = self.rng.randint(0, OPEN_AFTER_RESET + 1)
+            else:
+                self.state = "settle"
+                self.since = cycle
+        elif self.state == "settle":
+            if self.settled(bench, cycle):
+                if not self.plan:
+                    self.done = True
+                    self.state = "idle"
+                else:
+                    self.state = "gap"
+                    self.wait = self.rng.randint(*self.settings["gap_cycles"])
+        elif self.state == "gap":
+            if self.wait:
+                self.wait -= 1
+            else:
+                self.arm(bench, cycle)
+        elif self.state == "armed":
+            if self.condition(bench):
+                if self.kind == "ar_held" and self.rng.random() < 0.5:
+                    # ARREADY rises again, so the AR is taken around the reset edge
+                    bench.force_ar_hold = False
+                    self.fire(1)
+                elif self.kind not in Q_PHASES:
+                    self.fire(self.rng.randint(*self.delays()))
+            elif cycle - self.since > self.settings["arm_limit"]:
+                bench.scoreboard.error(f"testbench: reset condition {self.kind} not reached in "
+                                       f"{self.settings['arm_limit']} cycles")
+                self.test.controller.target = None
+                self.trigger(bench)
+        elif self.state == "delay":
+            if self.wait:
+                self.wait -= 1
+            if not self.wait:
+                self.trigger(bench)
+
+    # CHOOSING THE MOMENT
+    def arm(self, bench, cycle):
+        self.kind = self.plan.pop(0)
+        self.state = "armed"
+        self.since = cycle
+        if self.kind in Q_PHASES:
+            self.test.controller.target = self.kind
+        elif self.kind == "ar_held":
+            bench.force_ar_hold = True
+        elif self.kind == "fence":
+            idle = [agent for agent in bench.fences if agent.idle()]
+            if idle:
+                agent = self.rng.choice(idle)
+                agent.items.append(self.test.random_fence(agent.hart, cycle + 1))
+
+    def condition(self, bench):
+        seen = bench.seen
+        if self.kind == "walk":
+            return bool(bench.reads)
+        if self.kind == "ar_held":
+            return bench.ar_waiting is not None
+        if self.kind == "r_beat":
+            return any(read.due <= bench.ram.falls + 1 for read in bench.ram.waiting)
+        if self.kind == "fence":
+            return bool(bench.scoreboard.open_fence)
+        if self.kind == "backpressure":
+            held = [port for port in range(NUM_PORTS)
+                    if seen["rsp_valid"][port] and not bench.ports[port].rsp_ready]
+            for port in held:
+                bench.ports[port].ready_override = lambda now: 0
+                bench.held_ports.add(port)
+            return bool(held)
+        return self.kind == "random"
+
+    def delays(self):
+        if self.kind in ("r_beat", "fence"):
+            return (0, 0)
+        return (0, 3)
+
+    # RESET
+    def trigger(self, bench):
+        rng = self.rng
+        length = rng.randint(*self.settings["reset_cycles"])
+        bench.memory_reset_at_edge = self.kind in ("r_beat", "ar_held") or \
+            rng.random() < self.settings["memory_reset_at_edge"]
+        self.first = bench.reset(length)
+        self.length = length
+        self.state = "reset"
+        self.kinds_done[self.kind] += 1
+        if self.kind == "again":
+            bench.at_reset["reset soon after reset"] += 1
+        bench.reset_log.append((self.kind, bench.cycle + 1, length,
+                                "edge" if bench.memory_reset_at_edge else "fall"))
+        self.test.controller.on_reset()
+        self.test.controller.target = None
+
+    def in_reset(self, bench, cycle):
+        """Changes made while the block is in reset, and what it meets when reset ends."""
+        test = self.test
+        rng = self.rng
+        settings = self.settings
+        changed = test.change_tables(rng, settings["changes_per_reset"])
+        if rng.random() < settings["asid_swap"]:
+            test.swap_asids(rng)
+        bench.ram.set_latency(*rng.choice(settings["memory_latencies"]))
+        if bench.qreq_n == 0 and rng.random() < settings["wake_in_reset"]:
+            wake = rng.randint(cycle, self.first - 1)
+            test.at_cycle(wake, lambda env, now: setattr(env, "qreq_n", 1))
+
+        # Requests on every port and fences from one or both harts as reset ends
+        self.pending = []
+        for agent in bench.ports:
+            satp = bench.satp[agent.hart]
+            mine = [vaddr for other, vaddr in changed
+                    if sv39.satp_ppn(other) == sv39.satp_ppn(satp)]
+            if mine and rng.random() < 0.5:
+                vaddr = rng.choice(mine)
+                bench.at_reset["first request to a changed page"] += 1
+            else:
+                vaddr = rng.choice(test.targets(satp)).vaddr
+            access = choose_access(bench.history.reader(cycle), satp, vaddr, agent.port, rng)
+            item = request(vaddr, *access, at=self.first, tag=next(test.tags))
+            self.present(bench, agent, item, cycle)
+            self.pending.append(("request", agent, item))
+        harts = rng.choice([(0,), (1,), (0, 1)])
+        for hart in harts:
+            agent = bench.fences[hart]
+            item = test.random_fence(hart, self.first)
+            self.present(bench, agent, item, cycle)
+            self.pending.append(("fence", agent, item))
+
+    def present(self, bench, agent, item, cycle):
+        # From the second reset cycle on, so that no transfer can happen while the outputs
+        # still show their values from before reset
+        if self.first - cycle > 1 and self.rng.random() < self.settings["early"]:
+            item["from"] = self.rng.randint(cycle + 1, self.first - 1)
+            bench.early_items[agent] = item
+        else:
+            agent.items.appendleft(item)
+
+    def settled(self, bench, cycle):
+        sb = bench.scoreboard
+        left = []
+        for what, agent, item in self.pending:
+            if what == "request":
+                record = self.test.record(item["tag"])
+                if record is None or not hasattr(record, "delivered"):
+                    left.append((what, agent, item))
+                    continue
+                accept = record.accept
+            else:
+                fence = next((fence for fence in agent.completed
+                              if fence.presented == item.get("presented") and
+                              fence.accept >= self.first), None)
+                if fence is None:
+                    left.append((what, agent, item))
+                    continue
+                accept = fence.accept
+            if bench.first_qreq_n and accept - self.first > OPEN_AFTER_RESET:
+                sb.error(f"{what} presented in the first cycle after the reset ending in cycle "
+                         f"{self.first} accepted in cycle {accept}, more than "
+                         f"{OPEN_AFTER_RESET} cycles later with qreq_n high")
+        self.pending = left
+        if not left:
+            return True
+        if cycle - self.since > self.settings["settle_limit"]:
+            names = [f"{what} of {'port' if what == 'request' else 'hart'} "
+                     f"{getattr(agent, 'port', getattr(agent, 'hart', None))}"
+                     for what, agent, _ in left]
+            sb.error(f"after the reset ending in cycle {self.first}: {', '.join(names)} of the "
+                     f"first cycle not answered within {self.settings['settle_limit']} cycles")
+            self.pending = []
+            return True
+        return False
+
+
+# TEST
+@pyuvm.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+class ResetRandomTest(QBase):
+    """Random traffic, fences, satp switches, AXI errors, held ARREADY, backpressure and
+    Q-Channel handshakes, with rst_n asserted in chosen conditions at random moments."""
+
+    def build_phase(self):
+        self.env = ResetEnv("env", self)
+        self.build = current_build()
+        self.settings = CASES[type(self).__name__]
+        self.sets = self.build.stlb_sets
+        self.tags = count(1)
+        self.tables = None
+        self.monitor = QMonitor()
+        self.env.monitors.append(self.monitor)
+        self.traffic = None
+        self.paused = False
+        self.scheduler = None
+        self.controller = None
+
+    # STIMULUS HELPERS
+    def pause(self, paused):
+        self.paused = paused
+        if self.traffic is not None:
+            self.traffic.paused = paused
+
+    def targets(self, satp):
+        """Targets under the root of satp, whichever ASID it carries."""
+        mapped, faulting = self.traffic.by_root.get(sv39.satp_ppn(satp), ([], []))
+        return mapped + faulting or self.image.mapped
+
+    def random_fence(self, hart, at):
+        rng = self.rng
+        satp = self.env.satp[hart]
+        target = rng.choice(self.targets(satp))
+        asid = sv39.satp_asid(satp) if rng.random() < 0.8 else rng.randrange(4)
+        return fence_item(rng.choice(FORMS), target.vaddr, asid, at)
+
+    def fence_stimulus(self, bench, cycle):
+        if self.paused or self.scheduler.done:
+            return
+        for agent in bench.fences:
+            if agent.idle() and self.rng.random() < self.settings["fence_rate"]:
+                agent.items.append(self.random_fence(agent.hart, cycle + 1))
+
+    def arready_pattern(self, rng):
+        while True:
+            yield self.env.force_ar_hold or rng.random() < self.settings["arready_low"]
+
+    def hart_sets(self, image, swapped):
+        """satp choices of each hart. The swapped sets give each root the other's ASID,
+        which is legal only because reset has cleared every cached translation."""
+        sets = [image.satps[:2], image.satps[1:]]
+        if swapped:
+            sets = [[sv39.satp_value(sv39.SATP_MODE_SV39, sv39.satp_asid(pair[1 - index]),
+                                     sv39.satp_ppn(pair[index])) for index in range(2)]
+                    for pair in sets]
+        return sets
+
+    def swap_asids(self, rng):
+        self.swapped = not self.swapped
+        sets = self.hart_sets(self.image, self.swapped)
+        for hart in range(NUM_HARTS):
+            self.traffic.hart_satps[hart] = sets[hart]
+            self.env.satp[hart] = rng.choice(sets[hart])
+        self.env.at_reset["asid swap"] += 1
+
+    # PAGE-TABLE CHANGES IN RESET
+    def has_global(self, words):
+        return any(self.env.history.value(address, self.env.cycle) & PTE_G for address in words)
+
+    def level0_table(self, satp, vaddr):
+        path = dict(sv39.pte_path(self.now_reader(), satp, vaddr))
+        if 0 not in path:
+            return None
+        return path[1], path[0] & ~(TABLE_ENTRIES * sv39.PTE_BYTES - 1)
+
+    def change_tables(self, rng, changes):
+        """Change the PTEs of recently translated pages without a fence. Only the new values
+        are legal after reset. Pages on a global path are left alone, because a global
+        mapping must stay the same in every address space."""
+        env = self.env
+        recent = [r for r in env.requests[-200:] if r.priv != PRIV_M and
+                  sv39.satp_mode(r.satp) == sv39.SATP_MODE_SV39]
+        changed = []
+        for _ in range(4 * changes):
+            if not recent or len(changed) >= changes:
+                break
+            record = rng.choice(recent)
+            satp, vaddr = record.satp, record.vaddr
+            path = [address for _, address in sv39.pte_path(self.now_reader(), satp, vaddr)]
+            if self.has_global(path):
+                continue
+            leaf = env.history.value(path[-1], env.cycle)
+            kind = rng.choice(("move", "valid", "table"))
+            if kind == "table":
+                here = self.level0_table(satp, vaddr)
+                other = rng.choice(recent)
+                there = self.level0_table(other.satp, other.vaddr)
+                if here is None or there is None or here[1] == there[1]:
+                    continue
+                tables = [table + index * sv39.PTE_BYTES for table in (here[1], there[1])
+                          for index in range(TABLE_ENTRIES)]
+                if self.has_global(tables):
+                    continue
+                pointer = env.history.value(here[0], env.cycle)
+                env.load_words({here[0]: (pointer & ~PPN_FIELD) |
+                                ((there[1] >> 12) << sv39.PTE_PPN_SHIFT)})
+            elif kind == "valid":
+                if not leaf & (PTE_R | PTE_X):
+                    continue
+                env.load_words({address: env.history.value(address, env.cycle) ^ PTE_V
+                                for address in self.leaf_words(satp, vaddr)})
+            else:
+                if not leaf & PTE_V or not leaf & (PTE_R | PTE_X):
+                    continue
+                self.move(satp, vaddr)
+            env.at_reset[f"table change {kind}"] += 1
+            changed.append((satp, vaddr))
+        return changed
+
+    def hold_reason(self, fence, cycle, since, acceptances, waiting):
+        env = self.env
+        for start, end in zip(env.reset_starts, env.reset_ends):
+            if start <= cycle < end + OPEN_AFTER_RESET:
+                return "reset"
+        if cycle in env.q_closed:
+            return "q-channel"
+        return super().hold_reason(fence, cycle, since, acceptances, waiting)
+
+    # SEEDS
+    async def new_image(self, image):
+        """Reset with no stimulus and load the next seed's tables while in reset."""
+        env = self.env
+        end = env.reset(3)
+        await self.wait_until(lambda: env.in_reset, 4, "reset for the next seed")
+        env.ram.mem.clear()
+        env.ram.load(image.words)
+        env.history.base = dict(image.words)
+        env.history.changes.clear()
+        await self.wait_until(lambda: env.cycle >= end + 2, 10, "end of reset")
+
+    def set_error_words(self, rng, image):
+        env = self.env
+        env.history.error_words.clear()
+        env.ram.decode_error_words.clear()
+        for number in range(self.settings["error_words"]):
+            target = rng.choice([t for t in image.mapped if t.kind in ("4k", "64k")])
+            path = dict(sv39.pte_path(image.read_pte, target.satp, target.vaddr))
+            word = path[rng.choice((0, 1))]
+            env.history.error_words.add(word)
+            if number % 2:
+                env.ram.decode_error_words.add(word)
+
+    async def body(self):
+        settings = self.settings
+        env = self.env
+        sb = env.scoreboard
+        longest = max(high for _, high in settings["memory_latencies"])
+        for index, seed in enumerate(seeds_to_run(settings)):
+            self.rng = random.Random(seed)
+            rng = self.rng
+            self.image = make_image(seed)
+            self.swapped = False
+            sets = self.hart_sets(self.image, False)
+            if index == 0:
+                env.satp = [sets[0][0], sets[1][0]]
+                await self.begin(self.image.words, env.satp, latency_range(
+                    settings["memory_latencies"][0]), seed)
+                env.ram.set_order(True, settings["r_gap"])
+                env.ram.ar_channel.set_pause_generator(self.arready_pattern(
+                    random.Random(seed + 1)))
+                for agent in env.ports:
+                    agent.keep_history = True
+            else:
+                await self.new_image(self.image)
+                env.satp = [sets[0][0], sets[1][0]]
+            sb.latency_bound = env.response_bound(longest)
+            self.set_error_words(rng, self.image)
+
+            self.traffic = PausableTraffic(env, self.image, rng, 1 << 30, settings, sets)
+            self.traffic.attach()
+            self.scheduler = ResetScheduler(self, random.Random(seed + 2), settings, self.image)
+            self.controller = PowerController(self, random.Random(seed + 3), settings)
+            hooks = [self.scheduler, self.controller, self.fence_stimulus]
+            env.cycle_hooks.extend(hooks)
+            order_before = (env.r_overtakes, env.ram.gaps)
+            fences_before = len(sb.fences)
+
+            limit = settings["resets_per_seed"] * settings["cycles_per_reset_limit"]
+            await self.wait_until(lambda: self.scheduler.done or sb.flooded(), limit,
+                                  f"seed {seed}: {settings['resets_per_seed']} resets")
+
+            # Drain with the Q-Channel back in run
+            self.controller.enabled = False
+            self.controller.target = None
+            for agent in env.ports:
+                agent.source = None
+            await self.wait_until(lambda: env.qreq_n == 1 and self.running(), 400,
+                                  f"seed {seed}: Q-Channel back in run")
+            await self.drain(6000)
+            for hook in hooks + [self.traffic.switch_satp]:
+                env.cycle_hooks.remove(hook)
+            self.pause(False)
+            self.check_memory_order(f"reset_random_seed{seed}", *order_before)
+
+            for fence in sb.fences[fences_before:]:
+                if fence.done is not None:
+                    self.check_fence(fence, f"seed {seed}")
+            metric(f"reset_random_seed{seed}_resets", sum(self.scheduler.kinds_done.values()))
+            metric(f"reset_random_seed{seed}_fences", len(sb.fences) - fences_before)
+            metric(f"reset_random_seed{seed}_q_outcomes",
+                   " ".join(f"{name}:{value}" for name, value in
+                            sorted(self.controller.outcomes.items())))
+
+        # What the resets landed in
+        for name in REQUIRED_AT_RESET:
+            metric(f"reset_random.at_reset.{name.replace(' ', '_')}", env.at_reset[name])
+            if not env.at_reset[name]:
+                sb.error(f"testbench: no reset landed with {name}")
+        for name in sorted(set(env.at_reset) - set(REQUIRED_AT_RESET)):
+            metric(f"reset_random.at_reset.{name.replace(' ', '_')}", env.at_reset[name])
+        lengths = Counter(length for _, _, length, _ in env.reset_log)
+        metric("reset_random.reset_lengths",
+               " ".join(f"{length}:{lengths[length]}" for length in sorted(lengths)))
+        modes = Counter(mode for _, _, _, mode in env.reset_log)
+        metric("reset_random.memory_reset", " ".join(f"{mode}:{modes[mode]}"
+                                                     for mode in sorted(modes)))
+        stats = sb.stats
+        metric("reset_random.responses", stats.responses)
+        metric("reset_random.max_latency", stats.max_latency)
