@@ -65,7 +65,9 @@ Top-level tests
      - ``LatencyTest`` (micro-TLB and shared-TLB hits, walks at the 20-cycle memory, four
        ports at once, one hit per cycle per port)
    * - reset
-     - ``FirstCycleAfterResetTest``, ``ResetMidTrafficTest``, ``FenceResetTest``
+     - ``FirstCycleAfterResetTest``, ``ResetMidTrafficTest``, ``FenceResetTest``,
+       ``ResetRandomTest`` (random resets of 1 to 4 cycles aimed at outstanding AR and R
+       transfers, fences, held responses and each Q-Channel state, with PTEs changed in reset)
    * - satp and merging
      - ``SatpChangeTest``, ``LastBeatJoinTest``, ``SatpRaceTest``, ``StaleSatpReplayTest``,
        ``SharedAsidRootsTest``, ``RootChangeFenceTest``
@@ -116,6 +118,8 @@ The properties fall into four groups:
   One read is outstanding per AXI ID, and every R beat matches a waiting walker.
 - Progress. Every fence is done within the bound for its form in the interface note, counted
   from presentation or from the last walk's end.
+- Response bound. Every request is answered within the bound of the interface note, proved in
+  pieces by the ``*_bound`` jobs and added up below.
 
 .. list-table::
    :header-rows: 1
@@ -185,23 +189,136 @@ The properties fall into four groups:
      - bmc, abc bmc3
      - 26 cycles
      - PASS, 246 s
+   * - ``progress_repeat``
+     - ``bg_tlb_top``
+     - as ``progress``
+     - cover of one request sent back to look up three times (see below)
+     - cover, smtbmc yices
+     - 18 cycles
+     - PASS, 206 s, reached at step 17
+   * - ``ptw_bound``
+     - ``bg_ptw``, ``bg_walk_cache``, ``bg_axi_rd``
+     - 1 walker, 4 walk-cache entries
+     - walk and release bounds, and the ``ptw`` properties except the walk cache's
+     - prove, abc pdr
+     - unbounded
+     - PASS, 11 s
+   * - ``stlb_bound``
+     - ``bg_stlb``, SRAM as flops
+     - 2 sets x 2 ways, 1 walker
+     - grant, install and fence bounds
+     - prove, abc pdr
+     - unbounded
+     - PASS, 198 s
+   * - ``miss_tracker_bound``
+     - ``bg_miss_tracker``
+     - 1 walker, shared TLB and ports abstract
+     - stage bounds of each slot, and the ``miss_tracker`` properties
+     - prove, smtbmc yices
+     - unbounded (k-induction, k = 3)
+     - PASS, 10 s
+   * - ``port_bound``
+     - ``bg_port`` with ``bg_utlb``
+     - 4 micro-TLB entries, queue of 2
+     - response bound for a given fill bound
+     - prove, smtbmc yices
+     - unbounded (k-induction, k = 3)
+     - PASS, 3 s
 
-The times are wall-clock times of one ``make -j4 formal`` run on 8 cores. While the jobs were
-written, one-line faults were planted in scratch copies of each unit and run against its job.
+The times are wall-clock times of one ``make -j4 formal`` run on 8 cores, except for the four
+``*_bound`` jobs and ``progress_repeat``, which were timed one at a time with
+``make formal-<job>`` on a loaded machine. While the jobs were written, one-line faults were
+planted in scratch copies of each unit and run against its job.
 Each gave a counterexample, apart from a removed overlap invalidation in the shared TLB, which
 left the ``stlb`` job undecided at depth 8 and so still failed it.
 
+Response bound
+~~~~~~~~~~~~~~
+
+At the ``progress`` sizes (one walker, 2 shared-TLB sets, each R beat within 2 cycles of its AR)
+the response bound of the interface note is 652 cycles, which no BMC reaches. We therefore bound
+each unit's own step. Every unit job assumes that its neighbours finish their steps within a
+fixed number of cycles and proves the limit on its own step. An assumption in one job uses the
+same counter and the same limit as the assertion that proves it in another job, and every count
+restarts at a fence acceptance. The jobs run with ARREADY high, R within 2 cycles, responses
+taken at once and fences free apart from the ordering engine's ready rule. A wait of n cycles
+below includes the cycle in which it ends.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Assumes
+     - Proves
+   * - ``ptw_bound``
+     - R within 2 cycles of AR, an install waits at most 15 cycles
+     - a walk waits at most 13 cycles for its leaf, and the walker stays busy at most 16 cycles
+       after the leaf or after the last acceptance
+   * - ``stlb_bound``
+     - a walk stays stale at most 16 cycles after the last acceptance
+     - a lookup request waits at most 11 cycles for its grant and an install at most 15 cycles,
+       and fences run at most 19 cycles after the last acceptance
+   * - ``miss_tracker_bound``
+     - the bounds proved by the two jobs above
+     - for each port's oldest pending entry: at most 13 cycles before it is queued for a
+       walker or attached, at most 3 walk starts and 52 cycles with the walker free and no
+       fence running while queued, at most 13 cycles attached
+   * - ``port_bound``
+     - the oldest pending entry waits at most 213 cycles for its fill, counted from the cycle
+       it became the oldest pending one or after the last acceptance
+     - the response is transferred at most 640 cycles after the request
+
+``port_bound`` and ``stlb_bound`` take the assertions that the ``port`` and ``stlb`` jobs prove
+at the same sizes as assumptions, and prove only their own bounds. ``ptw_bound`` also proves
+that a walker delivers its leaf only in the phase that the miss-tracker harness calls walking,
+so the walker phases of the two harnesses match. The walker job and the shared-TLB job depend
+on each other (stale walks, installs). Each of those assumptions constrains a signal that the
+other unit drives from its registers and the acceptance, so the usual induction over cycles
+closes the loop.
+
+The miss-tracker stages add up to the fill bound. A queued slot waits in cycles with the walker
+free and no fence running (at most 52), cycles with a fence running (at most 19 after the last
+acceptance) and cycles with the walker busy. At most 4 walks occupy the walker in that time,
+the one in flight when the slot was queued and 3 starts, each at most 13 + 16 = 29 cycles from
+start to release. The fill therefore comes within 13 + 52 + 19 + 4 x 29 + 13 = 213 cycles,
+which is the fill window of ``port_bound``. A pending entry is replayed by at most two fences,
+so the port gets three windows and answers within 3 x 212 + 4 = 640 cycles. This is inside
+the 652 cycles of the interface note, with the exception below.
+
+Two checks guard against a vacuous proof. With a fill window of 5 cycles the port harness
+proves a response bound of 16 cycles, and a bound of 15 fails in the base case at step 18, so
+the port bound is exact. A cover run
+of ``miss_tracker_bound`` (smtbmc, depth 60, 318 s, not part of ``make formal``) reached 3
+walk starts while queued, a first stage of 13 cycles and 27 counted cycles while queued.
+
+The ``miss_tracker`` harness keeps a stale walker busy through a later acceptance and lets a
+walker be released in the cycle its leaf arrives, as ``bg_ptw`` does, and the ``miss_tracker``
+job passes with it.
+
 What the proofs leave out:
 
-- The response bound of the interface note is not proved. At the ``progress`` sizes it is 652
-  cycles, far beyond the BMC depth, and the induction did not converge. Simulation checks it
-  in every top-level test.
+- The response bound is proved only by adding up unit proofs, at the ``progress`` sizes with
+  one walker, and with the fixed memory, ARREADY and response-ready behaviour above. The
+  lemmas of ``miss_tracker_bound`` hold for one walker only, so two walkers, the build sizes
+  and slower subordinates remain checked in simulation only (every top-level test).
+- ``miss_tracker_bound`` assumes that no lookup is answered in the cycle in which a walk with
+  an equal key ends. In that cycle the slot neither joins nor waits but looks up again, and
+  nothing in the miss tracker limits how often this happens to one request. The
+  ``progress_repeat`` cover shows the whole block sending one request of port 0 back three
+  times (steps 10, 13 and 17) while ports 1 to 3 walk the same page. Whether it can repeat
+  without end has not been checked, so the response bound is not proved for such traces.
+- ``ptw_bound`` leaves out the walk-cache checker assertions, which abc pdr did not settle at
+  one walker within 10 minutes. They do not enter the bound, and the ``ptw`` and
+  ``walk_cache`` jobs prove them at their own sizes.
 - The vaddr fences are checked against the upper bound of 2 x sets + 4 cycles, not against
   the exact count of flagged sets.
 - The unit proofs take their neighbours' outputs as fresh under the neighbours' interface
   rules (a fill outside an acceptance cycle, an install from a walk that is not stale). Those
   rules are asserted in the neighbours' own checkers, and no proof joins the units.
-- The port proof runs with 4 micro-TLB entries. With 8 it did not finish in 10 minutes.
+- The port proof runs with 4 micro-TLB entries. With 8 entries the job did not finish in 10
+  minutes, and abc pdr had no result when it was stopped after 15 minutes. At depth 12 the
+  k-induction base case passed after 166 s, and the induction step was still open when it was
+  stopped at 900 s.
 - The walker jobs replace ``bg_clock_gate`` by a free-running stand-in, because sby cannot
   take a gated clock. The same jobs prove that the walker's state only changes while its gate
   is open.
@@ -462,6 +579,12 @@ Known limits of the figures:
 Not yet done
 ------------
 
-- ``make gates`` simulates the synthesized netlist of each build. The routed netlist has not
-  been simulated.
-- The response bound is checked in simulation only (see the formal proofs above).
+- ``make gates-routed`` runs the same two checks on the routed netlist that ``make pnr``
+  leaves. It has run only on the small build's layout of the RTL of commit aa006e4, and both
+  checks passed with the RTL's ``LatencyTest`` figures. The routed netlists of the current RTL
+  and of the large build have not been simulated.
+- Every gate-level run is zero-delay. No SDF is annotated, so timing rests on the flow's
+  static timing analysis alone.
+- The response bound is proved in pieces at one walker only, and the bound properties of the
+  ``*_bound`` jobs sit in the formal harnesses without a concurrent twin in a bound checker.
+  Simulation checks the interface's end-to-end bound in every top-level test.

@@ -2,7 +2,15 @@
 module bg_miss_tracker_formal
   import bg_pkg::*;
 #(
-    parameter int unsigned NUM_WALKERS = 2
+    parameter int unsigned NUM_WALKERS   = 2,
+    parameter bit          CHECK_BOUNDS  = 1'b0,
+    parameter int unsigned GRANT_BOUND   = 4,
+    parameter int unsigned WALK_BOUND    = 8,
+    parameter int unsigned RELEASE_BOUND = 4,
+    parameter int unsigned FENCE_BOUND   = 8,
+    parameter int unsigned FRESH_BOUND   = 8,
+    parameter int unsigned QUEUE_STARTS  = 4,
+    parameter int unsigned FREE_TOTAL    = 64
 ) (
     input logic                                     clk,
     input logic                                     rst_n,
@@ -136,11 +144,18 @@ module bg_miss_tracker_formal
         unique case (phase_q[walker])
           WALKER_IDLE: if (walker_start[walker]) phase_q[walker] <= WALKER_WALK;
           WALKER_WALK: begin
-            if (accept_any) phase_q[walker] <= walk_release[walker] ? WALKER_IDLE : WALKER_STALE;
-            else if (walk_end[walker]) phase_q[walker] <= WALKER_TAIL;
+            if (accept_any) begin
+              phase_q[walker] <= walk_release[walker] ? WALKER_IDLE : WALKER_STALE;
+            end else if (walk_end[walker]) begin
+              phase_q[walker] <= walk_release[walker] ? WALKER_IDLE : WALKER_TAIL;
+            end
           end
-          default: begin
+          WALKER_TAIL: begin
             if (accept_any || walk_release[walker]) phase_q[walker] <= WALKER_IDLE;
+          end
+          // A stale read stays outstanding through a later acceptance.
+          default: begin
+            if (walk_release[walker]) phase_q[walker] <= WALKER_IDLE;
           end
         endcase
       end
@@ -187,5 +202,252 @@ module bg_miss_tracker_formal
       .walk    (walk_bus),
       .inval   (inval_bus)
   );
+
+  // STAGE BOUNDS
+  // Grants, walks, installs, stale reads and fences each end within their own bound, counted
+  // from their start or from the last fence acceptance. The oldest pending entry of a port then
+  // goes through three stages, each bounded here, and every count restarts at an acceptance:
+  // - fresh: not yet queued for a walker nor attached, at most FRESH_BOUND + 1 cycles
+  // - queued: at most QUEUE_STARTS walk starts, and at most FREE_TOTAL + 1 cycles with a walker
+  //   free and no fence running
+  // - attached: filled when the walk ends, at most WALK_BOUND + 1 cycles
+  // The remaining assertions are induction lemmas. They hold for one walker.
+  if (CHECK_BOUNDS) begin : g_bounds
+    localparam int unsigned AGE_WIDTH = 8;
+    localparam int unsigned ROUND_BOUND = GRANT_BOUND + 3;  // WAIT, IDLE and LOOKUP of one retry
+
+    typedef logic [AGE_WIDTH-1:0] age_t;
+
+    logic [NUM_PORTS-1:0] queued;
+    logic [NUM_PORTS-1:0] attached;
+    logic [NUM_PORTS-1:0] fresh;
+    logic [NUM_PORTS-1:0] oldest;
+    logic [NUM_PORTS-1:0] requesting;
+    logic walker_free;
+    logic counted;  // a walker free and no fence running
+    logic accept_q;
+    age_t [NUM_PORTS-1:0] ahead;  // queued slots ahead of this one
+    age_t [NUM_PORTS-1:0] grant_wait_q;
+    age_t [NUM_WALKERS-1:0] walk_wait_q;
+    age_t fence_wait_q;
+    age_t [NUM_PORTS-1:0] fresh_wait_q;
+    age_t [NUM_PORTS-1:0] attach_wait_q;
+    age_t [NUM_PORTS-1:0] queue_starts_q;
+    age_t [NUM_PORTS-1:0] free_total_q;
+    age_t [NUM_PORTS-1:0] round_free_q;  // counted cycles of the oldest slot's retry
+
+    logic [NUM_PORTS-1:0][NUM_PORTS-1:0] order;  // order[a][b] when a queued ahead of b
+
+    function automatic age_t older(age_t age);
+      return (age == '1) ? age : age + 1'b1;
+    endfunction
+
+    always_comb begin
+      walker_free = 1'b0;
+      for (int walker = 0; walker < NUM_WALKERS; walker++) begin
+        walker_free = walker_free || (phase_q[walker] == WALKER_IDLE);
+      end
+      counted = walker_free && !running_q;
+      order   = u_miss_tracker.older_q;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        queued[port]     = u_miss_tracker.queued_q[port];
+        attached[port]   = u_miss_tracker.slot_state_q[port] == 2'd3;
+        fresh[port]      = pend_valid[port] && !queued[port] && !attached[port];
+        requesting[port] = lookup_bus.req_valid[port];
+      end
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        ahead[port] = '0;
+        for (int other = 0; other < NUM_PORTS; other++) begin
+          if ((other != port) && queued[other] && order[other][port]) begin
+            ahead[port] = ahead[port] + 1'b1;
+          end
+        end
+        oldest[port] = queued[port] && (ahead[port] == '0);
+      end
+    end
+
+    // NEIGHBOURS
+    always_ff @(posedge clk) begin
+      accept_q <= rst_n && accept_any;
+
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (!rst_n || !requesting[port] || grant[port] || accept_any) begin
+          grant_wait_q[port] <= '0;
+        end else begin
+          grant_wait_q[port] <= older(grant_wait_q[port]);
+        end
+      end
+
+      // Restarts at every phase change, so the count covers the current phase only
+      for (int walker = 0; walker < NUM_WALKERS; walker++) begin
+        if (!rst_n || (phase_q[walker] == WALKER_IDLE) || accept_any ||
+            (walk_end[walker] && (phase_q[walker] == WALKER_WALK))) begin
+          walk_wait_q[walker] <= '0;
+        end else begin
+          walk_wait_q[walker] <= older(walk_wait_q[walker]);
+        end
+      end
+
+      if (!rst_n || !running_q || accept_any) fence_wait_q <= '0;
+      else fence_wait_q <= older(fence_wait_q);
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        for (int port = 0; port < NUM_PORTS; port++) begin
+          if (requesting[port] && (int'(grant_wait_q[port]) >= GRANT_BOUND)) begin
+            assume (grant[port] || accept_any);
+          end
+        end
+        for (int walker = 0; walker < NUM_WALKERS; walker++) begin
+          if ((phase_q[walker] == WALKER_WALK) && (int'(walk_wait_q[walker]) >= WALK_BOUND)) begin
+            assume (walk_end[walker] || accept_any);
+          end
+          if (((phase_q[walker] == WALKER_TAIL) || (phase_q[walker] == WALKER_STALE)) &&
+              (int'(walk_wait_q[walker]) >= RELEASE_BOUND)) begin
+            assume (walk_release[walker] || accept_any);
+          end
+        end
+        if (running_q && (int'(fence_wait_q) >= FENCE_BOUND)) assume (fence_finish || accept_any);
+
+        // Left out: a lookup answered in the cycle a walk with an equal key ends sends the slot
+        // back to look up again, and such coincidences can repeat without limit here.
+        for (int port = 0; port < NUM_PORTS; port++) begin
+          assume (!(u_miss_tracker.lookup_miss[port] && u_miss_tracker.match_any[port] &&
+                    !u_miss_tracker.match_live[port]));
+        end
+      end
+    end
+
+    // STAGE COUNTS
+    always_ff @(posedge clk) begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (!rst_n || !fresh[port] || fill_valid[port] || accept_any) begin
+          fresh_wait_q[port] <= '0;
+        end else begin
+          fresh_wait_q[port] <= older(fresh_wait_q[port]);
+        end
+
+        if (!rst_n || !attached[port] || accept_any) attach_wait_q[port] <= '0;
+        else attach_wait_q[port] <= older(attach_wait_q[port]);
+
+        if (!rst_n || !queued[port] || accept_any) begin
+          queue_starts_q[port] <= '0;
+        end else if (|walker_start) begin
+          queue_starts_q[port] <= older(queue_starts_q[port]);
+        end
+
+        if (!rst_n || !queued[port] || accept_any) free_total_q[port] <= '0;
+        else if (counted) free_total_q[port] <= older(free_total_q[port]);
+
+        // Only the oldest slot retries while a walker is free, so only its cycles count.
+        if (!rst_n || !oldest[port] || accept_any) begin
+          round_free_q[port] <= '0;
+        end else if (u_miss_tracker.slot_state_q[port] == 2'd2) begin
+          round_free_q[port] <= age_t'(counted);
+        end else if (counted) begin
+          round_free_q[port] <= older(round_free_q[port]);
+        end
+      end
+    end
+
+    // STAGE BOUNDS AND LEMMAS
+    for (genvar port = 0; port < NUM_PORTS; port++) begin : g_stage
+      logic [1:0] state;
+
+      assign state = u_miss_tracker.slot_state_q[port];
+
+      always_comb begin
+        if (rst_n) begin
+          if (fresh[port]) begin
+            bound_fresh : assert (int'(fresh_wait_q[port]) <= FRESH_BOUND);
+          end
+          if (attached[port]) begin
+            bound_attached : assert (int'(attach_wait_q[port]) <= WALK_BOUND);
+          end
+          if (queued[port]) begin
+            bound_queue_starts : assert (int'(queue_starts_q[port]) <= QUEUE_STARTS);
+          end
+          if (queued[port] && counted) begin
+            bound_free_total : assert (int'(free_total_q[port]) <= FREE_TOTAL);
+          end
+
+          // Lemmas
+          if (requesting[port]) assert (int'(grant_wait_q[port]) <= GRANT_BOUND);
+          if (state == 2'd1) begin
+            assert ((u_miss_tracker.slot_epoch_q[port] == epoch_q) || accept_q);
+            assert (!accept_q || (fresh_wait_q[port] == '0));
+          end
+          if (state == 2'd2) assert (queued[port]);
+          if (u_miss_tracker.u_miss_tracker_checker.answered_q[port]) begin
+            assert ((state == 2'd0) && !queued[port]);
+          end
+          if (state[1]) assert (u_miss_tracker.slot_epoch_q[port] == epoch_q);
+          assert (!(queued[port] && attached[port]));
+          if (queued[port] || (state != 2'd0)) assert (unanswered_q[port]);
+          if (fresh[port] && (state == 2'd0)) begin
+            assert (int'(fresh_wait_q[port]) <= int'(grant_wait_q[port]) + 1);
+          end
+          if (fresh[port] && (state == 2'd1)) begin
+            assert (int'(fresh_wait_q[port]) <= GRANT_BOUND + 2);
+          end
+          assert (u_miss_tracker.slot_walker_q[port] == '0);
+          if (attached[port]) begin
+            assert (phase_q[0] == WALKER_WALK);
+            assert (attach_wait_q[port] <= walk_wait_q[0]);
+          end
+          if (queued[port]) begin
+            assert (int'(queue_starts_q[port]) + int'(ahead[port]) <= NUM_PORTS - 1);
+          end
+          if (queued[port] && !oldest[port]) assert (round_free_q[port] == '0);
+          if (oldest[port]) begin
+            if (state == 2'd2) assert (round_free_q[port] == '0);
+            if (state == 2'd0) begin
+              assert (int'(round_free_q[port]) <= int'(grant_wait_q[port]) + 1);
+            end
+            if (state == 2'd1) assert (int'(round_free_q[port]) <= GRANT_BOUND + 2);
+            if (round_free_q[port] != '0) assert (counted);
+          end
+          if (queued[port]) begin
+            for (int other = 0; other < NUM_PORTS; other++) begin
+              if (oldest[other]) begin
+                assert (int'(free_total_q[port]) <=
+                        ROUND_BOUND * (NUM_PORTS - 1 - int'(ahead[port])) +
+                        int'(round_free_q[other]));
+              end
+            end
+          end
+          for (int other = 0; other < NUM_PORTS; other++) begin
+            if ((other != port) && queued[port] && queued[other]) begin
+              assert (order[port][other] != order[other][port]);
+              for (int third = 0; third < NUM_PORTS; third++) begin
+                if ((third != port) && (third != other) && queued[third] &&
+                    order[port][other] && order[other][third]) begin
+                  assert (order[port][third]);
+                end
+              end
+            end
+          end
+        end
+      end
+    end
+
+    // Reachability of long waits
+    always_comb begin
+      if (rst_n) begin
+        cover (queued[0] && (queue_starts_q[0] == age_t'(NUM_PORTS - 1)));
+        cover (queued[3] && (int'(free_total_q[3]) >= 2 * ROUND_BOUND));
+        cover (fresh[2] && (int'(fresh_wait_q[2]) == GRANT_BOUND + 2));
+      end
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        if (phase_q[0] == WALKER_WALK) assert (int'(walk_wait_q[0]) <= WALK_BOUND);
+        assert (u_miss_tracker.walk_active_q[0] == (phase_q[0] == WALKER_WALK));
+        if (queued != '0) assert (oldest != '0);
+      end
+    end
+  end
 
 endmodule

@@ -2,9 +2,14 @@
 module bg_stlb_formal
   import bg_pkg::*;
 #(
-    parameter int unsigned SETS = 2,
-    parameter int unsigned WAYS = 2,
-    parameter int unsigned NUM_WALKERS = 1
+    parameter int unsigned SETS          = 2,
+    parameter int unsigned WAYS          = 2,
+    parameter int unsigned NUM_WALKERS   = 1,
+    parameter bit          CHECK_BOUNDS  = 1'b0,
+    parameter int unsigned STALE_BOUND   = 4,
+    parameter int unsigned GRANT_BOUND   = 16,
+    parameter int unsigned INSTALL_BOUND = 16,
+    parameter int unsigned FENCE_BOUND   = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -197,6 +202,78 @@ module bg_stlb_formal
     // Q-Channel: the wake clear comes only when the block is quiescent
     assume (!clear_all || (!busy && (running_q == '0) && !(|fence_accept) &&
                            (lookup_valid == '0) && (install_valid == '0)));
+  end
+
+  // SERVICE BOUNDS
+  // A walk only turns stale at an acceptance, and it is stale at most STALE_BOUND + 1 cycles
+  // after the last acceptance. Then a lookup request is granted and an install taken at most
+  // GRANT_BOUND and INSTALL_BOUND cycles after it is raised or after the last acceptance, and
+  // the running fences complete at most FENCE_BOUND cycles after the last acceptance.
+  if (CHECK_BOUNDS) begin : g_bounds
+    localparam int unsigned AGE_WIDTH = 6;
+
+    typedef logic [AGE_WIDTH-1:0] age_t;
+
+    logic                   accept_any;
+    age_t                   stale_wait_q;
+    age_t [  NUM_PORTS-1:0] grant_wait_q;
+    age_t [NUM_WALKERS-1:0] install_wait_q;
+    age_t                   fence_wait_q;
+
+    assign accept_any = |fence_accept;
+
+    function automatic age_t older(age_t age);
+      return (age == '1) ? age : age + 1'b1;
+    endfunction
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || accept_any) stale_wait_q <= '0;
+      else stale_wait_q <= older(stale_wait_q);
+
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (!rst_n || !lookup_valid[port] || lookup.req_grant[port] || accept_any) begin
+          grant_wait_q[port] <= '0;
+        end else begin
+          grant_wait_q[port] <= older(grant_wait_q[port]);
+        end
+      end
+
+      if (!rst_n || (running_q == '0) || accept_any) fence_wait_q <= '0;
+      else fence_wait_q <= older(fence_wait_q);
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        assume (!stale_walk || (int'(stale_wait_q) <= STALE_BOUND));
+        if ((running_q != '0) && (int'(fence_wait_q) >= FENCE_BOUND)) begin
+          bound_fence : assert (((running_q & ~complete) == '0) || accept_any);
+        end
+      end
+    end
+
+    for (genvar port = 0; port < NUM_PORTS; port++) begin : g_grant
+      always_comb begin
+        if (rst_n && lookup_valid[port] && (int'(grant_wait_q[port]) >= GRANT_BOUND)) begin
+          bound_grant : assert (lookup.req_grant[port] || accept_any);
+        end
+      end
+    end
+
+    for (genvar walker = 0; walker < NUM_WALKERS; walker++) begin : g_install
+      always_ff @(posedge clk) begin
+        if (!rst_n || !install_valid[walker] || install[walker].stlb_ready || accept_any) begin
+          install_wait_q[walker] <= '0;
+        end else begin
+          install_wait_q[walker] <= older(install_wait_q[walker]);
+        end
+      end
+
+      always_comb begin
+        if (rst_n && install_valid[walker] && (int'(install_wait_q[walker]) >= INSTALL_BOUND)) begin
+          bound_install : assert (install[walker].stlb_ready || accept_any);
+        end
+      end
+    end
   end
 
 endmodule

@@ -7,7 +7,8 @@ module bg_top_formal
     parameter int unsigned STLB_WAYS = 2,
     parameter int unsigned WC_ENTRIES = 2,
     parameter int unsigned NUM_WALKERS = 1,
-    parameter int unsigned MEMORY_LATENCY = 2
+    parameter int unsigned MEMORY_LATENCY = 2,
+    parameter bit COVER_REPEAT = 1'b0
 ) (
     input logic                                       clk,
     input logic                                       rst_n,
@@ -303,6 +304,26 @@ module bg_top_formal
           end
         end
       end
+    end
+  end
+
+  // REPEATED LOOKUP
+  // A lookup answered in the cycle a walk with an equal key ends sends the slot back to look up
+  // again. The cover shows one request of port 0 sent back three times.
+  if (COVER_REPEAT) begin : g_repeat
+    logic       repeat_lookup;
+    logic [1:0] repeats_q;
+
+    assign repeat_lookup = u_top.u_miss_tracker.lookup_miss[0] &&
+        u_top.u_miss_tracker.match_any[0] && !u_top.u_miss_tracker.match_live[0];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || u_top.u_miss_tracker.fill_valid[0] || (|fence_accept)) repeats_q <= '0;
+      else if (repeat_lookup && (repeats_q != 2'd3)) repeats_q <= repeats_q + 1'b1;
+    end
+
+    always_comb begin
+      if (rst_n) cover (repeat_lookup && (repeats_q == 2'd2));
     end
   end
 

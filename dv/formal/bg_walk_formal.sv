@@ -2,8 +2,14 @@
 module bg_walk_formal
   import bg_pkg::*;
 #(
-    parameter int unsigned NUM_WALKERS = 2,
-    parameter int unsigned WC_ENTRIES  = 4
+    parameter int unsigned NUM_WALKERS    = 2,
+    parameter int unsigned WC_ENTRIES     = 4,
+    parameter bit          CHECK_BOUNDS   = 1'b0,
+    parameter int unsigned ADDRESS_BOUND  = 0,
+    parameter int unsigned MEMORY_LATENCY = 2,
+    parameter int unsigned INSTALL_BOUND  = 4,
+    parameter int unsigned WALK_BOUND     = 16,
+    parameter int unsigned RELEASE_BOUND  = 8
 ) (
     input logic                                        clk,
     input logic                                        rst_n,
@@ -132,8 +138,9 @@ module bg_walk_formal
   // walker counts it outstanding.
   logic [NUM_WALKERS-1:0] walker_reading;
 
-  assign walker_reading[0] = g_walker[0].u_ptw.state_q.read_outstanding;
-  assign walker_reading[1] = g_walker[1].u_ptw.state_q.read_outstanding;
+  for (genvar walker = 0; walker < NUM_WALKERS; walker++) begin : g_reading
+    assign walker_reading[walker] = g_walker[walker].u_ptw.state_q.read_outstanding;
+  end
 
   always_comb begin
     if (rst_n) begin
@@ -182,5 +189,113 @@ module bg_walk_formal
       .m_axi_rresp  (m_axi_rresp),
       .m_axi_rlast  (m_axi_rlast)
   );
+
+  // WALK BOUNDS
+  // ARREADY comes within ADDRESS_BOUND cycles of ARVALID, the R beat of a read within
+  // MEMORY_LATENCY cycles of its AR transfer, and the shared TLB takes an install within
+  // INSTALL_BOUND cycles. A walk then delivers its leaf at most WALK_BOUND + 1 cycles after its
+  // start unless a fence overtakes it, and the walker stays busy for at most RELEASE_BOUND + 1
+  // cycles after the leaf or after the last acceptance. Both counts restart at every acceptance.
+  if (CHECK_BOUNDS) begin : g_bounds
+    localparam int unsigned AGE_WIDTH = $clog2(WALK_BOUND + RELEASE_BOUND + 2);
+
+    typedef logic [AGE_WIDTH-1:0] age_t;
+
+    logic                   accept_any;
+    age_t                   address_wait_q;
+    logic [    NUM_IDS-1:0] read_waiting_q;
+    age_t [    NUM_IDS-1:0] read_age_q;
+    age_t [NUM_WALKERS-1:0] install_wait_q;
+    logic [NUM_WALKERS-1:0] walking_q;  // started, leaf not yet delivered
+    age_t [NUM_WALKERS-1:0] phase_wait_q;
+
+    assign accept_any = |accept;
+
+    function automatic age_t older(age_t age);
+      return (age == '1) ? age : age + 1'b1;
+    endfunction
+
+    // Memory
+    always_ff @(posedge clk) begin
+      if (!rst_n || !m_axi_arvalid || m_axi_arready) address_wait_q <= '0;
+      else address_wait_q <= older(address_wait_q);
+
+      for (int id = 0; id < NUM_IDS; id++) begin
+        if (!rst_n) begin
+          read_waiting_q[id] <= 1'b0;
+          read_age_q[id]     <= '0;
+        end else if (m_axi_arvalid && m_axi_arready && (int'(m_axi_arid) == id)) begin
+          read_waiting_q[id] <= 1'b1;
+          read_age_q[id]     <= '0;
+        end else if (m_axi_rvalid && (int'(m_axi_rid) == id)) begin
+          read_waiting_q[id] <= 1'b0;
+        end else if (read_waiting_q[id]) begin
+          read_age_q[id] <= older(read_age_q[id]);
+        end
+      end
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        if (m_axi_arvalid && (int'(address_wait_q) >= ADDRESS_BOUND)) assume (m_axi_arready);
+        for (int id = 0; id < NUM_IDS; id++) begin
+          if (read_waiting_q[id] && (int'(read_age_q[id]) + 1 >= MEMORY_LATENCY)) begin
+            assume (m_axi_rvalid && (int'(m_axi_rid) == id));
+          end
+        end
+      end
+    end
+
+    // Shared TLB
+    for (genvar walker = 0; walker < NUM_WALKERS; walker++) begin : g_install
+      always_ff @(posedge clk) begin
+        if (!rst_n || !install_bus[walker].stlb_valid || stlb_ready[walker] || accept_any) begin
+          install_wait_q[walker] <= '0;
+        end else begin
+          install_wait_q[walker] <= older(install_wait_q[walker]);
+        end
+      end
+
+      always_comb begin
+        if (rst_n && install_bus[walker].stlb_valid &&
+            (int'(install_wait_q[walker]) >= INSTALL_BOUND)) begin
+          assume (stlb_ready[walker]);
+        end
+      end
+    end
+
+    // Walk phases, counted as the miss tracker harness counts them
+    for (genvar walker = 0; walker < NUM_WALKERS; walker++) begin : g_phase
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          walking_q[walker] <= 1'b0;
+        end else if (start[walker]) begin
+          walking_q[walker] <= 1'b1;
+        end else if (accept_any || walk_bus[walker].done) begin
+          walking_q[walker] <= 1'b0;
+        end
+
+        if (!rst_n || !walker_busy[walker] || accept_any ||
+            (walking_q[walker] && walk_bus[walker].done)) begin
+          phase_wait_q[walker] <= '0;
+        end else begin
+          phase_wait_q[walker] <= older(phase_wait_q[walker]);
+        end
+      end
+
+      always_comb begin
+        if (rst_n) begin
+          bound_walking_busy : assert (!walking_q[walker] || walker_busy[walker]);
+          bound_walking_live : assert (!walking_q[walker] || !walk_bus[walker].stale);
+          bound_done_walking : assert (!walk_bus[walker].done || walking_q[walker]);
+          if (walking_q[walker]) begin
+            bound_walk : assert (int'(phase_wait_q[walker]) <= WALK_BOUND);
+          end else if (walker_busy[walker]) begin
+            bound_release : assert (int'(phase_wait_q[walker]) <= RELEASE_BOUND);
+          end
+        end
+      end
+    end
+  end
 
 endmodule
