@@ -580,9 +580,8 @@ Not yet done
 ------------
 
 - ``make gates-routed`` runs the same two checks on the routed netlist that ``make pnr``
-  leaves. It has run only on the small build's layout of the RTL of commit aa006e4, and both
-  checks passed with the RTL's ``LatencyTest`` figures. The routed netlists of the current RTL
-  and of the large build have not been simulated.
+  leaves. Both passed on the small build's layout, with the RTL's ``LatencyTest`` figures. The
+  routed netlist of the large build has not been simulated, because its layout did not finish.
 - Every gate-level run is zero-delay. No SDF is annotated, so timing rests on the flow's
   static timing analysis alone.
 - The response bound is proved in pieces at one walker only, and the bound properties of the

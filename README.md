@@ -52,10 +52,10 @@ the block when it is idle. The RTL is SystemVerilog and targets ASAP7 at 333 MHz
   the clock stopped.
 - Passthrough for M mode and Bare.
 
-The interface is specified in [doc/interface.rst](doc/interface.rst), the microarchitecture in
-[doc/architecture.rst](doc/architecture.rst), the fence and replay rules and their Murphi
-models in [doc/ordering.rst](doc/ordering.rst), and the plan's review in
-[doc/design_review.rst](doc/design_review.rst). Software encodings are in
+The interface is specified in [Bluegrass-TLB interface](doc/interface.rst), the
+microarchitecture in [Bluegrass-TLB microarchitecture](doc/architecture.rst), the fence and
+replay rules and their Murphi models in [Ordering and replay](doc/ordering.rst), and the
+plan's review in [Design review](doc/design_review.rst). Software encodings are in
 [include/bg_tlb.h](include/bg_tlb.h).
 
 ## Builds
@@ -87,6 +87,7 @@ make lint elab test coverage formal mutants
 | `formal` | the SymbiYosys jobs in `dv/formal`, one target `formal-<job>` each |
 | `mutants` | every row of `dv/mutants/mutants.csv` applied to a copy and run against its test |
 | `qemu` | the QEMU cross-check alone |
+| `soak` | `RandomTrafficTest` and `FenceRandomTest` on the further seeds of `dv/tests/cases/soak.json`, both builds (outside CI) |
 | `model` | the two Murphi models with rumur (outside CI) |
 | `synth` | OpenROAD flow synthesis and slow-corner timing of each build, with `scripts/flow_report.py` (needs `FLOW_HOME`) |
 | `pnr` | the whole OpenROAD flow with timing at both corners and the flow report (needs `FLOW_HOME`, outside CI) |
@@ -94,8 +95,9 @@ make lint elab test coverage formal mutants
 
 Python packages (cocotb 2.1.0, pyuvm 5.0.0, cocotbext-axi 0.1.28, pytest, pytest-xdist) are
 installed by `.ci/run` into `build/venv`. Verilator 5.052, slang, Yosys with read_slang,
-SymbiYosys with Yices, Icarus Verilog and the OpenROAD flow scripts must be on the machine. The
-QEMU cross-check needs the Debian packages qemu-system-riscv and gcc-riscv64-unknown-elf.
+SymbiYosys with Yices, eqy (for the one equivalent mutant), Icarus Verilog and the OpenROAD
+flow scripts must be on the machine, and rumur for `make model`. The QEMU cross-check needs
+the Debian packages qemu-system-riscv and gcc-riscv64-unknown-elf.
 
 The requirements ask for Spike to cross-check the reference model. Spike is not served by any
 package registry available to this project, so the nearest served tool stands in for it:
@@ -116,12 +118,13 @@ translation or fault, fence ordering and the response bound. Every test starts f
 initial state (`+verilator+rand+reset+2`) with the bound checker assertions on. Every test
 uses fixed seeds, and the settings of the tests are in `dv/tests/cases`. The test plan, the
 proofs, the coverage rules and the activity trace are in
-[doc/verification.rst](doc/verification.rst).
+[Verification](doc/verification.rst).
 
 ## Measured results
 
 Figures from `make test` (both builds, random initial state, assertions on), `make coverage`,
-`make formal`, `make mutants`, `make model`, `make synth`, `make gates` and `make pnr`.
+`make soak`, `make formal`, `make mutants`, `make model`, `make synth`, `make gates`,
+`make pnr` and `make gates-routed`.
 Latencies are in cycles from the cycle the request or fence is presented with ready high, and
 the memory returns each R beat 20 cycles after the AR transfer.
 
@@ -144,39 +147,45 @@ the memory returns each R beat 20 cycles after the AR transfer.
 | line coverage of the shipped RTL | 90 % | 99.2 % (847/854) | 99.2 % (854/861) | `coverage` |
 | branch coverage of the shipped RTL | 90 % | 99.7 % (351/352) | 100.0 % (356/356) | `coverage` |
 | test-plan cover points hit | all | 69 of 69 | 70 of 70 | `coverage` |
-| formal jobs | every job PASS | 8 of 8 PASS: 6 unbounded by induction, 2 bounded at 32 and 26 cycles | | `formal` |
+| formal jobs | every job PASS | 13 of 13 PASS: 10 unbounded (7 by k-induction, 3 by PDR), 2 bounded at 32 and 26 cycles, 1 cover reached at step 17 | | `formal` |
+| response bound at the `progress` sizes (one walker), from the unit bound proofs | 652 cycles | 640 cycles, with one case left out (see known issues) | | `formal` (`*_bound` jobs) |
 | mutants | 30 rows, each killed, proved equivalent or waived (at most 2) | 28 killed, 1 proved equivalent with eqy, 1 waived | | `mutants` |
 | message model (`bg_fence_msg`) | no error, under 5 min | 4,016,066 states, no error, 236 s | | `model` |
 | pipeline model (`bg_stlb_pipe`) | no error, under 5 min | 3,596 states, no error | | `model` |
 | QEMU cross-check | no disagreement | 6,157 accesses, none | | `test` (`dv/qemu`) |
+| further seeds of `RandomTrafficTest` (1001 to 1510) and `FenceRandomTest` (2001 to 2150) | no failure | 660 of 660 pass | 660 of 660 pass | `soak` |
+| random resets under traffic | no failure | 180 resets, pass | 180 resets, pass | `test` (`ResetRandomTest`) |
 | cells after synthesis | none | 33,838 | 57,741 | `synth` |
 | cell area after synthesis (um2) | none | 5,299.0 | 10,146.3 | `synth` |
 | worst setup slack after synthesis, slow corner, 3.0 ns | 0 or more | +898.7 ps | +898.7 ps | `synth` |
-| worst setup slack after layout, WC and BC, 3.0 ns | 0 or more | +640.0 ps, +883.3 ps | not finished | `pnr` |
-| worst hold slack after layout, WC and BC | 0 or more | +55.2 ps, +0.05 ps | not finished | `pnr` |
+| worst setup slack after layout, WC and BC, 3.0 ns | 0 or more | +579.4 ps, +862.2 ps | not finished | `pnr` |
+| worst hold slack after layout, WC and BC | 0 or more | +49.0 ps, -0.07 ps (missed) | not finished | `pnr` |
 | router DRC violations, unrouted nets | 0, 0 | 0, 0 | not finished | `pnr` |
 | ports with separate minimum and maximum delays | every port but `clk` | 831 of 831 | not finished | `pnr` |
-| cells after layout (timing repair buffers among them) | none | 91,966 (6,399) | not finished | `pnr` |
-| core utilization, die | none | 43.4 %, 117.64 x 117.64 um | not finished | `pnr` |
+| cells after layout without fill and tap cells (timing repair buffers among them) | none | 37,045 (6,381) | not finished | `pnr` |
+| core utilization, die | none | 43.3 %, 117.64 x 117.64 um | not finished | `pnr` |
 | synthesized netlist from X in Icarus: every control output known after reset | known | pass | pass | `gates` |
 | synthesized netlist under `LatencyTest` | pass | pass, same figures as RTL | pass, same figures as RTL | `gates` |
+| routed netlist from X in Icarus: every control output known after reset | known | pass | not run | `gates-routed` |
+| routed netlist under `LatencyTest` | pass | pass, same figures as RTL | not run | `gates-routed` |
 
 `make pnr` runs the small build whole. The large build is past 40,000 cells, so its layout
 runs at reduced sizes from the same config and SDC (`LAYOUT_SIZES_large` in the Makefile): its
 two walkers and 16-entry walk cache with the small build's 4-entry micro-TLBs and 32-set shared
-TLB. The small layout above was run on the RTL of commit aa006e4. Three changes to the RTL came
-after it: the dead term of the miss tracker's retry (`bg_miss_tracker`) was removed, and the
-identical-install compare of the shared TLB and the walk cache no longer compares the ASID of
-two global entries. `make synth` and `make gates` ran on the RTL of this commit, and the layout
-of the small build has not been repeated on it.
-This commit is therefore not named a release: a release passes `make pnr` on both builds with
-its own RTL.
+TLB. Whether the whole large build would fit this machine's 24 GiB was not measured, because
+its detailed router could not run beside the small build's. Both layouts above ran on the RTL
+and flow config of this commit.
 
-The worst setup path after layout is the combinational path from `req_valid` to `qactive`.
-The worst paths into flops end at the micro-TLB entries of the data ports, with about 718 ps
-to spare at the slow corner. Most of the timing repair buffers fix hold on
-input paths, because the input minimum delay (100 ps) is shorter than the clock insertion delay
-after the clock tree.
+The small layout misses the hold target by 0.07 ps at the fast corner, on the write data of one
+shared-TLB SRAM slice, whose clock arrives 53 ps after the register clock. The flow repairs hold
+with no margin before detailed routing, and the routed parasitics moved this path just below
+zero. An earlier RTL (commit aa006e4) passed every layout check with the same config, at
++0.05 ps. The large layout was still in detailed routing, at 13 router violations, when this commit was made. Neither
+build has therefore passed `make pnr` on this RTL, and this commit is not named a release.
+
+The worst setup path after layout is the combinational path from `fence_valid` to `qactive`.
+Most of the timing repair buffers fix hold on input paths, because the input minimum delay
+(100 ps) is shorter than the clock insertion delay after the clock tree.
 
 ## Known issues
 
@@ -186,16 +195,19 @@ limit of a measurement, with its reason. No test of the suite fails at this comm
 
 | item | reason |
 |---|---|
-| large layout not finished | The whole large build (about 58,000 cells) was started first and stopped before detailed routing, because its router would not fit in memory beside the small build's. The reduced-size layout (`LAYOUT_SIZES_large`, 41,922 cells after synthesis) was still in detailed routing at this commit. Its best figures, after global routing: worst setup slack +456.1 ps at WC, worst hold slack +6.5 ps at BC. The large build has no routed figures. |
-| small layout on earlier RTL | The small build's layout ran on the RTL of commit aa006e4. The three later RTL changes (see the measured results) have been synthesized and timed and run at gate level, but not laid out. |
-| response bound not proved | The `progress` and `progress_two_walkers` jobs check the fence bounds to a depth of 32 and 26 cycles. The response bound at their sizes is 652 cycles, beyond any depth that finishes, and induction did not converge, so the bound is checked only in simulation (every top-level test). |
-| port proof at 8 entries | The `port` job runs with 4 micro-TLB entries. With 8 it did not finish in 10 minutes. |
+| small layout hold at BC | Missed after two layout runs of the small build: +0.05 ps (passed) on the RTL of commit aa006e4 and -0.07 ps at the fast corner on this RTL, on one shared-TLB SRAM write-data pin. The flow repairs hold with no margin before detailed routing. A hold slack margin for that repair (`HOLD_SLACK_MARGIN` in `syn/flow.mk`) is the fix to try, and has not been run. |
+| large layout not finished | Two runs of the reduced-size layout (`LAYOUT_SIZES_large`, 41,922 cells after synthesis) did not finish detailed routing within a session. The second shared the machine and its memory with the small build's router and was down to 13 router violations in its late iterations when this commit was made. Its best figures are after global routing, on this RTL: worst setup slack +456.1 ps at WC, worst hold slack +6.5 ps at BC. The large build has no routed figures, and the whole large build (about 58,000 cells) has not been laid out. |
+| response bound proved in pieces | The `*_bound` jobs add unit bounds up to 640 cycles at the `progress` sizes with one walker, a memory that answers within 2 cycles and responses taken at once. They leave out a lookup answered in the cycle in which a walk of the same page ends: the slot then looks up again, and nothing in the miss tracker limits how often (the `progress_repeat` cover shows it three times). On the whole block each repeat needs another walk of the same page to end in that cycle, but no proof bounds the repeats. Two walkers and the build sizes are checked in simulation only, where no test has come near the bound, and the bound properties have no concurrent twin in a checker. |
+| port proof at 8 entries | The `port` job runs with 4 micro-TLB entries. With 8, k-induction at depth 12 and abc pdr each ran 15 minutes without a result. |
 | duplicate walks | A slot waiting for a walker can start a second walk for a page whose walk has just finished while its install is still buffered. The result is correct and only costs memory reads (counted in the read fraction above). |
 | one transfer while the Q-Channel closes | `req_ready` and `fence_ready` are flops, so one request or fence can still be transferred in the first cycle the synchronized QREQn is low. The block then denies, as the interface states. |
 | vaddr fence beside another fence | A fence with `use_vaddr` that runs beside the other hart's ASID-only or vaddr fence shares its scan and can take up to 2 x `STLB_SETS` + 4 cycles, as the interface states. |
 | QEMU cross-check limits | Gigapages that map above QEMU's RAM are only checked to translate, since QEMU answers an access fault there, and fences are not exercised on QEMU. |
 | testbench memory | EXOKAY is never returned. |
-| Murphi models | The models leave out global entries, the walk cache, Svnapot and the superpage flags, and the message model has one port per hart (see the ordering note). |
+| soak seeds | Every `make soak` item starts from the same Verilator seed, so the random initial state is the same on every seed. The 660 seeds per build ran as two `make soak` runs of 390 and 270 seeds, because the list was enlarged after the first run. |
+| first reset cycle | No test presents a request or fence in the first cycle of a reset. The interface note does not say whether a handshake in that cycle is a transfer. |
+| interface note gaps | The note does not state whether a request replayed after a fence can be answered before that fence's `fence_done`, the order of the two `fence_done` pulses when a global fence pre-empts the other hart's ASID-only scan, or the shared-TLB hit latency when several ports look up in one cycle (only the order is stated). |
+| Murphi models | The models leave out global entries, the walk cache, Svnapot and the superpage flags, and the message model has one port per hart (see Ordering and replay, What the models leave out). |
 | one waived mutant | Row 24 of `dv/mutants/mutants.csv` changes logic that nothing reads in that state; the reason is in the table. |
 | coverage counters | Verilator 5.052 generates no counter for the case arms of `vpn_mask` in `bg_pkg` and `vpn_part` in `bg_ptw`, so seven lines read zero in every run and count as missed. Toggle, expression and FSM coverage are not measured. |
-| gate-level scope | `make gates` runs the synthesized netlists. The routed netlists have not been simulated. |
+| gate-level scope | `make gates` runs the synthesized netlists and `make gates-routed` the routed ones, with zero delay and no SDF. The routed large netlist has not been simulated, because its layout did not finish. |
