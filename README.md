@@ -92,6 +92,7 @@ make lint elab test coverage formal mutants
 | `synth` | OpenROAD flow synthesis and slow-corner timing of each build, with `scripts/flow_report.py` (needs `FLOW_HOME`) |
 | `pnr` | the whole OpenROAD flow with timing at both corners and the flow report (needs `FLOW_HOME`, outside CI) |
 | `gates` | the synthesized netlist of each build from X in Icarus, and `LatencyTest` on it in Verilator (needs `make synth` first, outside CI) |
+| `gates-routed` | the same two checks on the routed netlist of each build (needs `make pnr` first, outside CI) |
 
 Python packages (cocotb 2.1.0, pyuvm 5.0.0, cocotbext-axi 0.1.28, pytest, pytest-xdist) are
 installed by `.ci/run` into `build/venv`. Verilator 5.052, slang, Yosys with read_slang,
