@@ -189,10 +189,11 @@ def build_top(build):
     return build_dir
 
 
-def run_top(build, test_module, testcase, seed=None, env=None):
+def run_top(build, test_module, testcase, seed=None, env=None, verilator_seed=VERILATOR_SEED):
     """Run one cocotb test on a build of bg_tlb_top and fail unless it ran and passed.
 
-    A seed is handed to the test as BG_SEEDS and gets its own test folder.
+    A seed is handed to the test as BG_SEEDS and gets its own test folder. The Verilator seed
+    sets the random initial state.
     """
     build_dir = build_top(build)
     folder = testcase if seed is None else f"{testcase}_seed{seed}"
@@ -203,7 +204,7 @@ def run_top(build, test_module, testcase, seed=None, env=None):
     extra_env.update(env or {})
     (test_dir / "metrics.txt").unlink(missing_ok=True)
     results = run("bg_tlb_top", build_dir, test_dir, test_module, [testcase],
-                  extra_env=extra_env)
+                  verilator_seed=verilator_seed, extra_env=extra_env)
     check_results(results, f"{folder} ({build} build)", expected=1)
     return test_dir
 
