@@ -28,8 +28,9 @@ In the acceptance cycle:
   pending entry,
 - a walk in flight becomes stale, finishes its read, installs nothing and
   answers nothing,
-- the buffered shared-TLB installs are dropped, and so are installs in
-  stage 1 and an install granted in stage 0 in that cycle.
+- every leaf a walker holds for its shared-TLB write is dropped, a write in
+  stage 1 in that cycle is cancelled, and so is an install granted in
+  stage 0 in that cycle.
 
 No walk starts while a fence runs. Both harts can have a fence accepted in the
 same cycle, in which case the epoch advances once.
@@ -174,25 +175,28 @@ Both models run with ``make model`` (rumur, generated C compiled with
      - Time
    * - ``bg_fence_msg``
      - two harts with one port each, two-entry port queues, one micro-TLB
-       entry per port, one shared-TLB set of two ways, one walker, one
-       install buffer, one PTE with two values, two roots under one ASID
-     - 4,016,066
-     - 112 s and 236 s in two runs
+       entry per port, one shared-TLB set of two ways, one walker that holds
+       its leaf until the write, one page under two roots of one ASID
+     - 1,377,288
+     - 46 s
    * - ``bg_stlb_pipe``
-     - one shared-TLB set of two ways, two 4 KiB pages and a 2 MiB page over
-       both, one requesting port with a micro-TLB entry, install buffer,
-       global, ASID and vaddr fences
-     - 3,596
-     - under 1 s
+     - one shared-TLB set of two ways, three 4 KiB pages and a 2 MiB page
+       over two of them, two ports with one-entry queues, one micro-TLB
+       entry on port 0, one walker (small build) or two (large build) with
+       held leaves and walk faults, global, ASID and vaddr fences
+     - 332,352
+     - 143 s
 
 Both models check that no translation read before a fence's acceptance
 survives, at the fence's completion, anywhere a port can still receive it
-(queue entries, micro-TLBs, shared-TLB ways, buffered installs, walk results,
-lookup answers of the current epoch). This is stronger than checking each
-response after done. They also check that no two valid ways overlap, that
-every message arrives in a state that expects it, and (as rumur liveness
-properties) that from every state all requests can drain and all fences can
-complete.
+(queue entries, micro-TLBs, shared-TLB ways, held leaves, walk results,
+lookup answers of the current epoch). They also check that no two valid
+ways overlap, that every message arrives in a state that expects it, that
+no walk of a key starts while a walk of that key is in flight or its leaf
+is held, and (as a rumur liveness property) that from every state all
+requests can drain and all fences complete together. The pipeline model
+also checks that a request makes at most two shared-TLB lookups between
+two fence acceptances.
 
 The message model additionally checks that a request accepted under a satp
 that has been fenced since it was written, and not rewritten since, never
@@ -203,19 +207,26 @@ What the models leave out
 
 - The message model has one port per hart. The second port of a hart only
   adds interleavings of the same rules.
-- Each hart writes satp once (from root 0 to root 1). Switching back and forth
-  takes the message model past the time limit. The PTE may be rewritten at any
-  time.
+- The message model has one walker, as in the small build, and lets a
+  waiting slot look up again whenever the walker is idle and no fence runs.
+  Second walks and the lookup bound are checked with one and two walkers in
+  the pipeline model.
+- Each hart writes satp once (from root 0 to root 1), and the PTEs are not
+  rewritten. Either one takes the message model past the time limit.
 - With one page and one ASID, every fence form covers every entry in the
   message model. The forms are told apart only in the pipeline model.
-- Permission checks, faults, the walk cache, global entries, Svnapot and the
+- Permission checks, the walk cache, global entries, Svnapot and the
   per-set superpage flags are not modelled. The walk cache follows the same
   install and drop rules as the shared TLB.
 - The pipeline model has a single set, so a scan is one pipeline pass and a
   second fence joining a running scan is not modelled. The install age limit
   is cut from 8 to 2 cycles, and the scan age limit is 2 against 1 in the RTL.
-- Walks are outside the pipeline model. Installs arrive only while no fence
-  runs and not in an acceptance cycle, which the message model shows.
+- In the pipeline model one request is transferred and one response is taken
+  per cycle, and only port 0 has a micro-TLB entry. A walk reads no PTE. It
+  takes any number of cycles, and its leaf (or fault) is chosen at the last
+  R beat.
+- With two ports, a walk of a waiting slot's key starts only while that slot
+  is looking up again, so the join from the wait state is not exercised.
 
 Decisions taken in the models
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -225,8 +236,7 @@ Decisions taken in the models
   after four, as the two-bit field does.
 - A PTE read is sampled at any time between AR and R. A read issued before
   acceptance and sampled after it counts as read after acceptance.
-- A stale walk holding a finished install drops it at acceptance and frees
-  the walker.
+- A walk whose leaf is held drops it at acceptance and frees the walker.
 - In the pipeline model a write and a drop at the same edge resolve as the
   flops do, with the write winning. Only the valid bits of the install's own
   way and of the overlapping ways are written, so a clear at the same edge is
@@ -260,7 +270,7 @@ Each counterexample below is also a test of the RTL.
      - Pre-fence leaf survives in the micro-TLB. The rule against it is
        required.
      - ``AcceptanceRefillTest``, ``RefillRaceTest``
-   * - Buffered install kept across acceptance
+   * - Held install kept across acceptance
      - both
      - Pre-fence leaf installed after the clear. The drop is required.
      - ``QueuedInstallTest``, shared-TLB unit test
@@ -298,6 +308,17 @@ Each counterexample below is also a test of the RTL.
      - Harmless, since the covered-hit-as-miss rule already rejects them.
        The check is kept as a second guard.
      - no counterexample
+   * - Held leaf not on offer until its write
+     - pipeline
+     - A second walk of the key starts while the first one's leaf waits. The
+       offer window is required.
+     - ``miss_tracker`` checker (no start for a live or held key), walk
+       counts of ``RandomTrafficTest``
+   * - Waiting slot retries without a walker kept for its lookup
+     - pipeline
+     - A newer miss takes the only walker during the retry, and the request
+       makes a third lookup. The queue order of waiting slots is required.
+     - ``miss_tracker`` checker (two lookups between acceptances)
    * - Completion without waiting for stale walks
      - message
      - Harmless for ordering. The wait is kept so that a walker is free
