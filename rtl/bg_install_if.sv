@@ -2,7 +2,7 @@
 interface bg_install_if;
   import bg_pkg::*;
 
-  // SHARED TLB
+  // SHARED TLB, held until the cycle the set is written
   logic                 stlb_valid;
   logic                 stlb_ready;
   leaf_t                stlb_leaf;

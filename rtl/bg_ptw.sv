@@ -136,11 +136,13 @@ module bg_ptw
       };
   assign leaf_global = state_q.is_global || pte[PTE_G];
 
-  assign walk.busy = state_q.active;
-  assign walk.stale = state_q.active && state_q.stale;
-  assign walk.done = r_beat && live && !descend;
-  assign walk.fault = leaf_fault;
-  assign walk.leaf = '{
+  // RESULT
+  // After the last R beat the leaf waits in the install registers, and the miss tracker still
+  // hands it to equal misses until the shared TLB has written it.
+  leaf_t arrived_leaf;
+  leaf_t held_leaf;
+
+  assign arrived_leaf = '{
           vpn: state_q.vpn,
           asid: state_q.asid,
           is_global: leaf_global,
@@ -148,6 +150,13 @@ module bg_ptw
           ppn: pte_ppn,
           perm: leaf_perm
       };
+
+  assign walk.busy = state_q.active;
+  assign walk.stale = state_q.active && state_q.stale;
+  assign walk.done = r_beat && live && !descend;
+  assign walk.held = state_q.install_pending;
+  assign walk.fault = state_q.install_pending ? FAULT_NONE : leaf_fault;
+  assign walk.leaf = state_q.install_pending ? held_leaf : arrived_leaf;
 
   // NEXT PTE ADDRESS
   always_comb begin
@@ -174,9 +183,7 @@ module bg_ptw
   assign read_issued = axi.ar_valid && axi.ar_ready;
 
   // INSTALL REQUESTS
-  assign install.stlb_valid = state_q.install_pending && !fence_accept;
-  assign install.stlb_harts = state_q.harts;
-  assign install.stlb_leaf = '{
+  assign held_leaf = '{
           vpn: state_q.vpn,
           asid: state_q.asid,
           is_global: state_q.is_global,
@@ -184,6 +191,10 @@ module bg_ptw
           ppn: state_q.ppn,
           perm: state_q.perm
       };
+
+  assign install.stlb_valid = state_q.install_pending && !fence_accept;
+  assign install.stlb_harts = state_q.harts;
+  assign install.stlb_leaf = held_leaf;
 
   // The walk cache entry is built from the registers after the descent, so the PTE just read
   // sits one level above state_q.level and its PPN is the table now held.

@@ -56,7 +56,6 @@ module bg_stlb
   leaf_t [NUM_WALKERS-1:0]                install_leaf;
   logic  [NUM_WALKERS-1:0][NUM_HARTS-1:0] install_harts;
   logic  [NUM_WALKERS-1:0]                install_ready;
-  logic  [NUM_WALKERS-1:0]                install_take;
 
   for (genvar walker = 0; walker < NUM_WALKERS; walker++) begin : g_install_port
     assign install_valid[walker]      = install[walker].stlb_valid;
@@ -70,10 +69,7 @@ module bg_stlb
   logic  [              SETS-1:0][PLRU_WIDTH-1:0] plru_q;
   logic  [              SETS-1:0]                 superpage_q;  // set holds a 64K, 2M or 1G entry
 
-  logic  [       NUM_WALKERS-1:0]                 buffer_valid_q;
-  leaf_t [       NUM_WALKERS-1:0]                 buffer_leaf_q;
-  logic  [       NUM_WALKERS-1:0][ NUM_HARTS-1:0] buffer_harts_q;
-  logic  [       NUM_WALKERS-1:0][ AGE_WIDTH-1:0] buffer_age_q;
+  logic  [       NUM_WALKERS-1:0][ AGE_WIDTH-1:0] install_age_q;
 
   logic  [         NUM_HARTS-1:0]                 fence_active_q;
   logic  [         NUM_HARTS-1:0]                 fence_use_vaddr_q;
@@ -178,13 +174,13 @@ module bg_stlb
   );
 
   for (genvar walker = 0; walker < NUM_WALKERS; walker++) begin : g_install_age
-    assign install_urgent_mask[walker] = buffer_valid_q[walker] &&
-        (buffer_age_q[walker] >= INSTALL_AGE_LIMIT);
+    assign install_urgent_mask[walker] = install_valid[walker] &&
+        (install_age_q[walker] >= INSTALL_AGE_LIMIT);
   end
 
-  // Installs are held back in an acceptance cycle because the buffers are dropped there.
+  // Installs are held back in an acceptance cycle because the walkers drop them there.
   assign install_candidates = accept_any ? '0 :
-      (|install_urgent_mask) ? install_urgent_mask : buffer_valid_q;
+      (|install_urgent_mask) ? install_urgent_mask : install_valid;
   assign install_urgent = !accept_any && (|install_urgent_mask);
 
   bg_rr_arbiter #(
@@ -218,7 +214,7 @@ module bg_stlb
     if (grant_scan) begin
       s0_index = scan_set;
     end else if (grant_install) begin
-      s0_index = buffer_leaf_q[install_walker].vpn[INDEX_WIDTH-1:0];
+      s0_index = install_leaf[install_walker].vpn[INDEX_WIDTH-1:0];
     end else begin
       s0_index = lookup.req_vpn[lookup_port][INDEX_WIDTH-1:0];
     end
@@ -377,8 +373,9 @@ module bg_stlb
   way_t  [           WAYS-1:0] merged_ways;
   way_t  [           WAYS-1:0] row_ways;
 
-  assign new_leaf  = buffer_leaf_q[s1_walker_q];
-  assign new_harts = buffer_harts_q[s1_walker_q];
+  // The walker holds its install until the write, so stage 1 reads it from the walker.
+  assign new_leaf  = install_leaf[s1_walker_q];
+  assign new_harts = install_harts[s1_walker_q];
 
   always_comb begin
     logic found_identical;
@@ -515,38 +512,20 @@ module bg_stlb
     end
   end
 
-  // INSTALL BUFFERS
-  for (genvar walker = 0; walker < NUM_WALKERS; walker++) begin : g_buffer
-    // Ready stays high in an acceptance cycle so that a walker never holds a pre-fence
-    // install across the fence. Whatever is taken in that cycle is dropped.
-    assign install_ready[walker] = !buffer_valid_q[walker] || accept_any;
-    assign install_take[walker]  = install_valid[walker] && install_ready[walker];
+  // INSTALL HANDSHAKE
+  // Ready is the write itself. A walker keeps its leaf on offer until then, and drops it
+  // instead when a fence is accepted, which also cancels a write in that cycle.
+  for (genvar walker = 0; walker < NUM_WALKERS; walker++) begin : g_install
+    assign install_ready[walker] = s1_write && (s1_walker_q == WALKER_INDEX_WIDTH'(walker));
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        buffer_valid_q[walker] <= 1'b0;
-        buffer_age_q[walker]   <= '0;
-      end else if (accept_any) begin
-        buffer_valid_q[walker] <= 1'b0;
-        buffer_age_q[walker]   <= '0;
-      end else if (install_take[walker]) begin
-        buffer_valid_q[walker] <= |install_harts[walker];
-        buffer_age_q[walker]   <= '0;
-      end else begin
-        if (s1_write && (s1_walker_q == WALKER_INDEX_WIDTH'(walker))) begin
-          buffer_valid_q[walker] <= 1'b0;
-        end
-        if (buffer_valid_q[walker] && !(grant_install && install_choice[walker]) &&
-            (buffer_age_q[walker] < INSTALL_AGE_LIMIT)) begin
-          buffer_age_q[walker] <= buffer_age_q[walker] + 1'b1;
-        end
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (install_take[walker]) begin
-        buffer_leaf_q[walker]  <= install_leaf[walker];
-        buffer_harts_q[walker] <= install_harts[walker];
+        install_age_q[walker] <= '0;
+      end else if (!install_valid[walker] || install_ready[walker] ||
+                   (grant_install && install_choice[walker])) begin
+        install_age_q[walker] <= '0;
+      end else if (install_age_q[walker] < INSTALL_AGE_LIMIT) begin
+        install_age_q[walker] <= install_age_q[walker] + 1'b1;
       end
     end
   end
@@ -614,6 +593,6 @@ module bg_stlb
     end
   end
 
-  assign busy = (|buffer_valid_q) || (|fence_active_q);
+  assign busy = |fence_active_q;
 
 endmodule

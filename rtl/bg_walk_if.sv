@@ -18,8 +18,9 @@ interface bg_walk_if;
   logic                   busy;   // walk, stale read or install outstanding
   logic                   stale;  // the walk in flight was overtaken by a fence
   logic                   done;   // walk ends in this cycle, with the last R beat
-  fault_e                 fault;
-  leaf_t                  leaf;
+  logic                   held;   // leaf of the last walk waits for its shared-TLB write
+  fault_e                 fault;  // with done or held
+  leaf_t                  leaf;   // with done or held
 
   modport tracker(
       output start,
@@ -32,6 +33,7 @@ interface bg_walk_if;
       input busy,
       input stale,
       input done,
+      input held,
       input fault,
       input leaf
   );
@@ -47,6 +49,7 @@ interface bg_walk_if;
       output busy,
       output stale,
       output done,
+      output held,
       output fault,
       output leaf
   );

@@ -36,6 +36,8 @@ module bg_stlb_formal
 );
 
   localparam int unsigned INDEX_WIDTH = $clog2(SETS);
+  localparam int unsigned WALKER_INDEX_WIDTH = (NUM_WALKERS > 1) ? $clog2(NUM_WALKERS) : 1;
+  localparam int unsigned INSTALL_AGE_LIMIT = 8;  // as in the shared TLB
 
   // SRAM WORD LAYOUT, as in the shared TLB
   typedef struct packed {
@@ -65,7 +67,8 @@ module bg_stlb_formal
   bg_install_if install[NUM_WALKERS] ();
   bg_inval_if inval ();
 
-  logic busy;
+  logic                   busy;
+  logic [NUM_WALKERS-1:0] install_ready;
 
   assign lookup.req_valid = lookup_valid;
   assign lookup.req_vpn   = lookup_vpn;
@@ -78,6 +81,7 @@ module bg_stlb_formal
     assign install[walker].wc_valid   = 1'b0;
     assign install[walker].wc_entry   = '0;
     assign install[walker].wc_harts   = '0;
+    assign install_ready[walker]      = install[walker].stlb_ready;
   end
 
   bg_stlb #(
@@ -124,6 +128,36 @@ module bg_stlb_formal
   assign inval.running   = |running_q;
   assign inval.clear_all = clear_all;
 
+  // WALKER RULES
+  // A walker raises an install only with a hart in its mask, and holds valid, leaf and mask
+  // until the write or a fence acceptance.
+  logic  [NUM_WALKERS-1:0]                offer_held_q;
+  leaf_t [NUM_WALKERS-1:0]                offer_leaf_q;
+  logic  [NUM_WALKERS-1:0][NUM_HARTS-1:0] offer_harts_q;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned walker = 0; walker < NUM_WALKERS; walker++) begin
+      if (!rst_n || (|fence_accept)) begin
+        offer_held_q[walker] <= 1'b0;
+      end else begin
+        offer_held_q[walker] <= install_valid[walker] && !install_ready[walker];
+      end
+      offer_leaf_q[walker]  <= install_leaf[walker];
+      offer_harts_q[walker] <= install_harts[walker];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned walker = 0; walker < NUM_WALKERS; walker++) begin
+      assume (!install_valid[walker] || (install_harts[walker] != '0));
+      if (offer_held_q[walker] && !(|fence_accept)) begin
+        assume (install_valid[walker]);
+        assume (install_leaf[walker] == offer_leaf_q[walker]);
+        assume (install_harts[walker] == offer_harts_q[walker]);
+      end
+    end
+  end
+
   // RESET
   // The harness alone relies on an initial value, to start the trace in reset.
   logic started_q = 1'b0;
@@ -159,8 +193,22 @@ module bg_stlb_formal
       if (u_stlb.s1_valid_q) begin
         assert (u_stlb.u_sram.read_data == u_stlb.u_sram.memory[u_stlb.s1_index_q]);
       end
+      // An install in stage 1 was granted from a held offer, which reset its age.
       if (u_stlb.s1_install) begin
-        assert (u_stlb.buffer_valid_q[u_stlb.s1_walker_q]);
+        assert (offer_held_q[u_stlb.s1_walker_q]);
+        assert (u_stlb.install_age_q[u_stlb.s1_walker_q] == '0);
+      end
+      // Until its grant an install ages at least as fast as the write bound counts.
+      for (int unsigned walker = 0; walker < NUM_WALKERS; walker++) begin
+        if (install_valid[walker] &&
+            !(u_stlb.s1_install && (u_stlb.s1_walker_q == WALKER_INDEX_WIDTH'(walker)))) begin
+          assert (int'(u_stlb.install_age_q[walker]) >=
+                  ((int'(u_stlb.u_stlb_checker.install_wait_q[walker]) < INSTALL_AGE_LIMIT) ?
+                   int'(u_stlb.u_stlb_checker.install_wait_q[walker]) : INSTALL_AGE_LIMIT));
+        end
+      end
+      for (int unsigned hart = 0; hart < NUM_HARTS; hart++) begin
+        assert ((u_stlb.scan_pending_q[hart] == '0) || u_stlb.fence_active_q[hart]);
       end
       // A tagged way that is still valid waits for the scan of its hart's running fence.
       for (int unsigned set = 0; set < SETS; set++) begin
@@ -182,11 +230,6 @@ module bg_stlb_formal
                        u_stlb.s1_scan_harts_q[hart]));
             end
           end
-        end
-      end
-      for (int unsigned walker = 0; walker < NUM_WALKERS; walker++) begin
-        if (u_stlb.u_stlb_checker.token_q[walker]) begin
-          assert (u_stlb.buffer_leaf_q[walker] == u_stlb.u_stlb_checker.token_leaf_q[walker]);
         end
       end
     end

@@ -34,7 +34,6 @@ module bg_cover
     input logic [MAX_WALKERS-1:0]                  access_clear,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [NUM_WALKERS-1:0]                  walker_busy,
-    input logic [NUM_WALKERS-1:0]                  install_buffered,
 
     // AXI READ
     input logic                    m_axi_arvalid,
@@ -107,14 +106,13 @@ module bg_cover
         (walker_ar_pending[walker] || (walker_read_outstanding[walker] && on_bus));
     assign read_outstanding[walker] = walker_active[walker] && walker_read_outstanding[walker] &&
         !on_bus;
-    assign install_held[walker] = (walker_active[walker] && walker_install_pending[walker]) ||
-        install_buffered[walker];
+    assign install_held[walker] = walker_active[walker] && walker_install_pending[walker];
   end
 
   assign walk_state[STATE_AR_HELD]          = |ar_held;
   assign walk_state[STATE_READ_OUTSTANDING] = |read_outstanding;
   assign walk_state[STATE_INSTALL_BUFFERED] = |install_held;
-  assign walk_state[STATE_IDLE]             = !(|walker_busy) && !(|install_buffered);
+  assign walk_state[STATE_IDLE]             = !(|walker_busy);
 
   // FENCE FORM AGAINST WALK STATE
   logic [NUM_HARTS-1:0][FORMS-1:0][WALK_STATES-1:0] fence_case;

@@ -35,7 +35,6 @@ bind bg_tlb_top bg_cover #(
     .misaligned({g_walker[NUM_WALKERS-1].u_ptw.misaligned, g_walker[0].u_ptw.misaligned}),
     .access_clear({g_walker[NUM_WALKERS-1].u_ptw.access_clear, g_walker[0].u_ptw.access_clear}),
     .walker_busy(walker_busy),
-    .install_buffered(u_stlb.buffer_valid_q),
     .m_axi_arvalid(m_axi_arvalid),
     .m_axi_arready(m_axi_arready),
     .m_axi_arid(m_axi_arid),

@@ -9,6 +9,9 @@ module bg_ptw_checker
     input logic                    busy,
     input logic                    stale,
     input logic                    done,
+    input logic                    held,
+    input fault_e                  fault,
+    input leaf_t                   leaf,
     input logic                    fence_accept,
     input logic                    ar_valid,
     input logic                    ar_ready,
@@ -56,6 +59,10 @@ module bg_ptw_checker
   leaf_t past_stlb_leaf_q;
   logic [NUM_HARTS-1:0] past_stlb_harts_q;
   logic wc_offer_q;
+  logic past_done_q;
+  logic past_held_q;
+  logic past_release_q;
+  leaf_t past_leaf_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -66,6 +73,10 @@ module bg_ptw_checker
       past_stlb_leaf_q       <= '0;
       past_stlb_harts_q      <= '0;
       wc_offer_q             <= 1'b0;
+      past_done_q            <= 1'b0;
+      past_held_q            <= 1'b0;
+      past_release_q         <= 1'b0;
+      past_leaf_q            <= '0;
     end else begin
       past_valid_q           <= 1'b1;
       past_ar_waiting_q      <= ar_valid && !ar_ready;
@@ -74,6 +85,10 @@ module bg_ptw_checker
       past_stlb_leaf_q       <= stlb_leaf;
       past_stlb_harts_q      <= stlb_harts;
       wc_offer_q             <= wc_valid;
+      past_done_q            <= done;
+      past_held_q            <= held;
+      past_release_q         <= (stlb_valid && stlb_ready) || fence_accept;
+      past_leaf_q            <= leaf;
     end
   end
 
@@ -98,6 +113,10 @@ module bg_ptw_checker
       assert (!past_valid_q || !past_install_waiting_q || fence_accept ||
               (stlb_valid && (stlb_leaf == past_stlb_leaf_q) &&
                (stlb_harts == past_stlb_harts_q)));
+      assert (!held || past_held_q || (past_done_q && (leaf == past_leaf_q)));
+      assert (!past_held_q || held || past_release_q);
+      assert (!(past_held_q && held) || (leaf == past_leaf_q));
+      assert (!held || ((fault == FAULT_NONE) && (leaf == stlb_leaf) && busy && !done));
     end
   end
 
@@ -175,6 +194,23 @@ module bg_ptw_checker
   ) && $stable(
       stlb_harts
   )));
+
+  // HELD RESULT
+  // The leaf of a finished walk stays on offer to the miss tracker until its shared-TLB write.
+  held_after_done :
+  assert property (held && !$past(held) |-> $past(done) && $stable(leaf));
+
+  held_until_taken :
+  assert property (held && !(stlb_valid && stlb_ready) && !fence_accept |=> held);
+
+  held_leaf_stable :
+  assert property (held && $past(held) |-> $stable(leaf));
+
+  held_is_install :
+  assert property (held |-> fault == FAULT_NONE && leaf == stlb_leaf);
+
+  busy_while_held :
+  assert property (held |-> busy && !done);
 
   // CLOCK GATE
   gate_open_for_change :

@@ -44,8 +44,8 @@ module bg_stlb_checker
     input logic  [       NUM_WALKERS-1:0][ NUM_HARTS-1:0] install_harts,
     input logic  [WALKER_INDEX_WIDTH-1:0]                 install_walker,
     input logic  [   WAY_INDEX_WIDTH-1:0]                 install_way,
-    input logic  [       NUM_WALKERS-1:0]                 install_take,
-    input logic  [       NUM_WALKERS-1:0]                 buffer_valid,
+    input logic  [       NUM_WALKERS-1:0]                 install_valid,
+    input logic  [       NUM_WALKERS-1:0]                 install_ready,
     input logic                                           install_in_stage1,
     input logic                                           scan_request,
     input logic                                           sram_enable,
@@ -64,7 +64,7 @@ module bg_stlb_checker
   logic                        accept_any;
   logic                        sram_read;
   logic                        sram_write;
-  logic                        install_overwrite;
+  logic                        install_unstable;
   logic                        done_unexpected;
 
   always_comb begin
@@ -77,7 +77,6 @@ module bg_stlb_checker
   assign accept_any = |accept;
   assign sram_read = sram_enable && !sram_write_enable;
   assign sram_write = sram_enable && sram_write_enable;
-  assign install_overwrite = |(install_take & buffer_valid) && !accept_any;
   assign done_unexpected   = |(stlb_done & ~fence_open_q) || ((|stlb_done) && !running) ||
       (fence_open_q != (fence_active | stlb_done));
 
@@ -142,8 +141,8 @@ module bg_stlb_checker
 
   // STALE TAGS
   // A valid way is tagged for a hart when that hart's fence covers it at acceptance. Only an
-  // install into the way removes the tag, and the install bookkeeping below shows that every
-  // written leaf was taken after the latest acceptance.
+  // install into the way removes the tag. The install handshake below shows that every written
+  // leaf was on offer after the latest acceptance, and a walker offers nothing from before it.
   logic [     SETS-1:0][WAYS-1:0][NUM_HARTS-1:0] stale_q;
   logic                                          stale_hit;
   logic [NUM_HARTS-1:0]                          stale_after_done;
@@ -244,37 +243,84 @@ module bg_stlb_checker
     end
   end
 
-  // INSTALL BOOKKEEPING
-  // A token stands for an install taken from a walker. It leaves by one SRAM write of its own
-  // leaf or by a fence acceptance, and the buffer is full exactly while a token is held. An
-  // install with no hart left is discarded at the take.
-  logic  [NUM_WALKERS-1:0] token_q;
-  leaf_t [NUM_WALKERS-1:0] token_leaf_q;
-  way_t  [       WAYS-1:0] write_ways;
-  logic                    write_without_token;
-  logic                    write_wrong_leaf;
-  logic                    token_lost;
+  // INSTALL HANDSHAKE
+  // A walker offers its install until the write, which is the ready, or until a fence is
+  // accepted. The write carries exactly the offered leaf.
+  logic  [NUM_WALKERS-1:0]                offered_q;
+  leaf_t [NUM_WALKERS-1:0]                offered_leaf_q;
+  logic  [NUM_WALKERS-1:0][NUM_HARTS-1:0] offered_harts_q;
+  way_t  [       WAYS-1:0]                write_ways;
+  logic                                   write_without_token;
+  logic                                   write_wrong_leaf;
+  logic                                   ready_without_write;
 
   assign write_ways = sram_write_data;
 
   always_ff @(posedge clk) begin
     for (int unsigned walker = 0; walker < NUM_WALKERS; walker++) begin
       if (!rst_n || accept_any) begin
-        token_q[walker] <= 1'b0;
-      end else if (install_take[walker]) begin
-        token_q[walker]      <= |install_harts[walker];
-        token_leaf_q[walker] <= install_leaf[walker];
-      end else if (sram_write && (install_walker == WALKER_INDEX_WIDTH'(walker))) begin
-        token_q[walker] <= 1'b0;
+        offered_q[walker] <= 1'b0;
+      end else begin
+        offered_q[walker] <= install_valid[walker] && !install_ready[walker];
+      end
+      offered_leaf_q[walker]  <= install_leaf[walker];
+      offered_harts_q[walker] <= install_harts[walker];
+    end
+  end
+
+  always_comb begin
+    install_unstable = 1'b0;
+    for (int unsigned walker = 0; walker < NUM_WALKERS; walker++) begin
+      if (install_valid[walker] && (install_harts[walker] == '0)) begin
+        install_unstable = 1'b1;
+      end
+      if (offered_q[walker] && !accept_any && (!install_valid[walker] ||
+          (install_leaf[walker] != offered_leaf_q[walker]) ||
+          (install_harts[walker] != offered_harts_q[walker]))) begin
+        install_unstable = 1'b1;
       end
     end
   end
 
-  assign write_without_token = sram_write && !token_q[install_walker];
+  assign write_without_token = sram_write && !install_valid[install_walker];
   assign write_wrong_leaf = sram_write && (way_leaf(
       write_ways[install_way], sram_address
-  ) != token_leaf_q[install_walker]);
-  assign token_lost = token_q != buffer_valid;
+  ) != install_leaf[install_walker]);
+  assign ready_without_write = |(install_ready & ~install_valid) ||
+      ((|install_ready) && !sram_write) ||
+      (sram_write && (install_ready != (NUM_WALKERS'(1) << install_walker)));
+
+  // INSTALL WRITE BOUND
+  // An install is written at most 11 cycles after its first offer unless a fence is accepted.
+  // The count is held at zero while a fence runs here, because a scan goes ahead of installs.
+  // The miss tracker starts no walk while a fence runs, so in the block the count always starts
+  // at the first offer.
+  localparam int unsigned WAIT_WIDTH = 4;
+  localparam logic [WAIT_WIDTH-1:0] INSTALL_WRITE_BOUND = 4'd11;
+
+  logic [NUM_WALKERS-1:0][WAIT_WIDTH-1:0] install_wait_q;
+  logic                                   install_late;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned walker = 0; walker < NUM_WALKERS; walker++) begin
+      if (!rst_n || !install_valid[walker] || install_ready[walker] || accept_any ||
+          (fence_active != '0)) begin
+        install_wait_q[walker] <= '0;
+      end else if (install_wait_q[walker] != '1) begin
+        install_wait_q[walker] <= install_wait_q[walker] + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    install_late = 1'b0;
+    for (int unsigned walker = 0; walker < NUM_WALKERS; walker++) begin
+      if (install_valid[walker] && !install_ready[walker] && !accept_any &&
+          (install_wait_q[walker] >= INSTALL_WRITE_BOUND)) begin
+        install_late = 1'b1;
+      end
+    end
+  end
 
 `ifdef FORMAL
 
@@ -289,11 +335,12 @@ module bg_stlb_checker
       assert (!rsp_valid || ((way_match & (way_match - 1'b1)) == '0));
       assert (!rsp_valid || ((way_mine & (way_mine - 1'b1)) == '0));
       assert (!accept_any || !sram_write);
-      assert (!install_overwrite);
+      assert (!install_unstable);
+      assert (!ready_without_write);
       assert (!done_unexpected);
-      assert (!sram_read || (|req_grant) || scan_request || (|buffer_valid));
+      assert (!sram_read || (|req_grant) || scan_request || (|install_valid));
       assert (!sram_write || install_in_stage1);
-      assert ((|req_valid) || busy || !sram_enable);
+      assert ((|req_valid) || busy || (|install_valid) || !sram_enable);
       assert (!shadow_mismatch);
       assert (!stale_hit);
       assert (stale_after_done == '0);
@@ -302,7 +349,7 @@ module bg_stlb_checker
       assert (!held_overlap);
       assert (!write_without_token);
       assert (!write_wrong_leaf);
-      assert (!token_lost);
+      assert (!install_late);
     end
   end
 
@@ -361,14 +408,17 @@ module bg_stlb_checker
   a_write_is_install :
   assert property (@(posedge clk) disable iff (!rst_n || ($time == 0)) !write_wrong_leaf);
 
-  a_install_kept :
-  assert property (@(posedge clk) disable iff (!rst_n || ($time == 0)) !token_lost);
+  a_ready_is_write :
+  assert property (@(posedge clk) disable iff (!rst_n || ($time == 0)) !ready_without_write);
 
   a_no_write_at_accept :
   assert property (@(posedge clk) disable iff (!rst_n || ($time == 0)) accept_any |-> !sram_write);
 
-  a_buffer_not_overwritten :
-  assert property (@(posedge clk) disable iff (!rst_n || ($time == 0)) !install_overwrite);
+  a_install_held :
+  assert property (@(posedge clk) disable iff (!rst_n || ($time == 0)) !install_unstable);
+
+  a_install_written_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n || ($time == 0)) !install_late);
 
   a_done_for_running_fence :
   assert property (@(posedge clk) disable iff (!rst_n || ($time == 0)) !done_unexpected);
@@ -376,13 +426,14 @@ module bg_stlb_checker
   // SRAM ACTIVITY
   a_read_on_work :
   assert property (@(posedge clk) disable iff (!rst_n || ($time == 0))
-      sram_read |-> (|req_grant) || scan_request || (|buffer_valid));
+      sram_read |-> (|req_grant) || scan_request || (|install_valid));
 
   a_write_on_install :
   assert property (@(posedge clk) disable iff (!rst_n || ($time == 0)) sram_write |-> install_in_stage1);
 
   a_idle_sram :
-  assert property (@(posedge clk) disable iff (!rst_n || ($time == 0)) !(|req_valid) && !busy |-> !sram_enable);
+  assert property (@(posedge clk) disable iff (!rst_n || ($time == 0))
+      !(|req_valid) && !busy && !(|install_valid) |-> !sram_enable);
 
 `endif
 

@@ -18,6 +18,7 @@ module bg_ptw_tb
     output logic [NUM_WALKERS-1:0]                    walk_busy,
     output logic [NUM_WALKERS-1:0]                    walk_stale,
     output logic [NUM_WALKERS-1:0]                    walk_done,
+    output logic [NUM_WALKERS-1:0]                    walk_held,
     output logic [NUM_WALKERS-1:0][              1:0] walk_fault,
     output logic [NUM_WALKERS-1:0][$bits(leaf_t)-1:0] walk_leaf,
     output logic [NUM_WALKERS-1:0]                    walker_clock_enable,
@@ -82,6 +83,7 @@ module bg_ptw_tb
     assign walk_busy[walker]              = walk_bus[walker].busy;
     assign walk_stale[walker]             = walk_bus[walker].stale;
     assign walk_done[walker]              = walk_bus[walker].done;
+    assign walk_held[walker]              = walk_bus[walker].held;
     assign walk_fault[walker]             = walk_bus[walker].fault;
     assign walk_leaf[walker]              = walk_bus[walker].leaf;
 

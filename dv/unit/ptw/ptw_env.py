@@ -79,6 +79,7 @@ class WalkRecord:
     r_beats: list = field(default_factory=list)
     offers: list = field(default_factory=list)
     dones: list = field(default_factory=list)
+    held: list = field(default_factory=list)
     installs: list = field(default_factory=list)
     accept_cycle: int | None = None
     accept_found_ar_held: bool = False
@@ -243,7 +244,8 @@ class PtwHarness:
     def sample(self):
         cycle = self.cycle
         now = {name: self.read(name) for name in (
-            "walk_start", "walk_busy", "walk_stale", "walk_done", "walk_fault", "walk_leaf",
+            "walk_start", "walk_busy", "walk_stale", "walk_done", "walk_held", "walk_fault",
+            "walk_leaf",
             "walker_clock_enable", "walker_ar_valid", "walker_ar_ready", "stlb_valid",
             "stlb_ready", "stlb_leaf", "stlb_harts", "wc_valid", "wc_entry", "wc_harts",
             "fence_accept", "m_axi_arvalid", "m_axi_arready", "m_axi_arid", "m_axi_araddr",
@@ -278,6 +280,10 @@ class PtwHarness:
             events = []
             if slice_of(now["walk_done"], walker, 1):
                 events.append("done")
+            if slice_of(now["walk_held"], walker, 1):
+                events.append("held")
+                if not busy:
+                    self.errors.append(f"cycle {cycle}: walker {walker} holds a leaf while idle")
             if slice_of(now["wc_valid"], walker, 1):
                 events.append("wc")
             if slice_of(now["stlb_valid"], walker, 1):
@@ -299,6 +305,9 @@ class PtwHarness:
             if "done" in events:
                 record.dones.append((cycle, slice_of(now["walk_fault"], walker, 2),
                                      slice_of(now["walk_leaf"], walker, LEAF_BITS)))
+            if "held" in events:
+                record.held.append((cycle, slice_of(now["walk_fault"], walker, 2),
+                                    slice_of(now["walk_leaf"], walker, LEAF_BITS)))
             if "wc" in events:
                 record.offers.append((cycle, slice_of(now["wc_entry"], walker, WC_ENTRY_BITS),
                                       slice_of(now["wc_harts"], walker, HART_BITS)))
@@ -384,6 +393,27 @@ class PtwHarness:
                     fail(f"read {len(record.reads)} PTEs, expected {len(expected.reads)}")
                 if not record.r_beats or dones[0][0] != record.r_beats[-1][0]:
                     fail(f"done at cycle {dones[0][0]} is not the cycle of the last R beat")
+
+        # The leaf stays on offer to the miss tracker from the cycle after done until the
+        # cycle of its shared-TLB write or of the fence acceptance that drops it.
+        held_cycles = [cycle for cycle, _, _ in record.held]
+        install_cycles = [cycle for cycle, _, _ in record.installs]
+        if record.held:
+            release = install_cycles[0] if install_cycles else record.accept_cycle
+            if not dones or held_cycles[0] != dones[0][0] + 1:
+                fail(f"leaf held from cycle {held_cycles[0]}, done at "
+                     f"{[cycle for cycle, _, _ in dones]}")
+            elif held_cycles != list(range(held_cycles[0], held_cycles[-1] + 1)):
+                fail(f"leaf held in cycles {held_cycles}, not in one run")
+            elif release is None or held_cycles[-1] != release:
+                fail(f"leaf held until cycle {held_cycles[-1]}, released at {release}")
+            for cycle, fault, leaf in record.held:
+                if fault != model.FAULT_NONE or leaf != expected.leaf.pack():
+                    fail(f"held leaf {leaf:#x} fault {fault} at cycle {cycle}, expected "
+                         f"{expected.leaf.pack():#x} without a fault")
+                    break
+        elif dones and harts and expected.fault == model.FAULT_NONE:
+            fail("leaf was not held after done")
 
         offers = [item for item in record.offers if item[0] < cut]
         expected_offers = [entry.pack() for entry in expected.offers] if harts else []

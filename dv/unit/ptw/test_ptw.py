@@ -8,7 +8,7 @@ import cocotb
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
 import sv39_model as model
-from ptw_env import PtwHarness, WalkRequest, slice_of
+from ptw_env import LEAF_BITS, PtwHarness, WalkRequest, slice_of
 from sv39_model import make_pte, vpn_part
 
 HERE = Path(__file__).resolve().parent
@@ -213,6 +213,10 @@ async def install_held_until_ready(dut):
     await ReadOnly()
     assert slice_of(int(dut.walk_busy.value), 0, 1), "walker idle with install held"
     assert slice_of(int(dut.stlb_valid.value), 0, 1), "install request dropped"
+    assert slice_of(int(dut.walk_held.value), 0, 1), "leaf no longer held for the miss tracker"
+    expected = harness.expect(WalkRequest(vpn=vpn, ppn=root, harts=0b01))
+    assert slice_of(int(dut.walk_leaf.value), 0, LEAF_BITS) == expected.leaf.pack()
+    assert slice_of(int(dut.walk_fault.value), 0, 2) == model.FAULT_NONE
     await RisingEdge(dut.clk)
     harness.stlb_ready_probability[0] = 0.25
     await harness.wait_all_idle()
@@ -524,11 +528,13 @@ async def random_walks(dut):
     await harness.wait_all_idle(limit=5000)
 
     stale = sum(1 for record in harness.finished if record.accept_cycle is not None)
-    dut._log.info("random walks: %d finished, %d hit by a fence, expected outcomes %s",
-                  len(harness.finished), stale, outcomes)
+    held = sum(1 for record in harness.finished if len(record.held) > 1)
+    dut._log.info("random walks: %d finished, %d hit by a fence, %d held a leaf for more than "
+                  "a cycle, expected outcomes %s", len(harness.finished), stale, held, outcomes)
     for fault in (model.FAULT_NONE, model.FAULT_PAGE, model.FAULT_ACCESS):
         assert outcomes.get(fault), f"fault code {fault} never expected"
     assert stale > 0
+    assert held > 0
     harness.report()
 
 

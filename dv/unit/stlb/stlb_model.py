@@ -139,14 +139,6 @@ class TlbSet:
 
 
 @dataclass
-class Buffer:
-    valid: bool = False
-    leaf: Leaf = None
-    harts: int = 0
-    age: int = 0
-
-
-@dataclass
 class FenceState:
     active: bool = False
     fence: Fence = None
@@ -194,7 +186,8 @@ class StlbModel:
         self.num_ways = ways
         self.walkers = walkers
         self.sets = [TlbSet(ways) for _ in range(sets)]
-        self.buffers = [Buffer() for _ in range(walkers)]
+        self.install_age = [0] * walkers  # cycles on offer without a grant
+        self.granted_install = [None] * walkers  # (leaf, harts) seen at the grant
         self.fence_state = [FenceState(pending=set()) for _ in range(NUM_HARTS)]
         self.lookup_pointer = 0
         self.install_pointer = 0
@@ -214,7 +207,7 @@ class StlbModel:
         return [tlb_set.data[way] for way in range(self.num_ways) if tlb_set.valid[way]]
 
     def busy(self):
-        return any(b.valid for b in self.buffers) or any(s.active for s in self.fence_state)
+        return any(s.active for s in self.fence_state)
 
     def fenced(self, leaf):
         return any(state.active and state.fence.covers(leaf) for state in self.fence_state)
@@ -251,10 +244,20 @@ class StlbModel:
                 rsp_hit = True
                 rsp_leaf = self.sets[self.index(vpn)].data[hit_way][0]
 
-        install_ready = [(not buffer.valid) or accept_any for buffer in self.buffers]
+        # The walker holds its install on offer until the cycle it is written, and that write is
+        # the ready. A fence accepted in that cycle cancels the write.
+        stage1_install = self.stage1 is not None and self.stage1[0] == "install"
+        stage1_write = stage1_install and not accept_any
+        install_ready = [stage1_write and self.stage1[1] == walker
+                         for walker in range(self.walkers)]
+        if stage1_write:
+            walker = self.stage1[1]
+            offered = (inputs.install_leaf[walker], inputs.install_harts[walker])
+            assert inputs.install_valid[walker], f"walker {walker} dropped its install"
+            assert offered == self.granted_install[walker], (
+                f"walker {walker} changed its install between grant and write")
 
         # Stage 0 arbitration
-        stage1_install = self.stage1 is not None and self.stage1[0] == "install"
         sram_free = not stage1_install
         pending_union = set()
         for state in self.fence_state:
@@ -265,13 +268,14 @@ class StlbModel:
             scan_set = min(upper) if upper else min(pending_union)
         scan_urgent = (any(s.active and s.fence.asid_only for s in self.fence_state)
                        or self.scan_age >= SCAN_AGE_LIMIT)
-        urgent = [b.valid and b.age >= INSTALL_AGE_LIMIT for b in self.buffers]
+        urgent = [inputs.install_valid[walker] and self.install_age[walker] >= INSTALL_AGE_LIMIT
+                  for walker in range(self.walkers)]
         if accept_any:
             candidates = [False] * self.walkers
         elif any(urgent):
             candidates = urgent
         else:
-            candidates = [b.valid for b in self.buffers]
+            candidates = list(inputs.install_valid)
         install_urgent = not accept_any and any(urgent)
         install_walker = round_robin(candidates, self.install_pointer)
         lookup_port = round_robin(inputs.req_valid, self.lookup_pointer)
@@ -289,7 +293,6 @@ class StlbModel:
             elif install_walker is not None:
                 grant = "install"
 
-        stage1_write = stage1_install and not accept_any
         self.decision = dict(grant=grant, scan_set=scan_set, install_walker=install_walker,
                              lookup_port=lookup_port, accept_any=accept_any,
                              global_clear=global_clear, hit_way=hit_way,
@@ -328,8 +331,7 @@ class StlbModel:
                 tlb_set.refresh_superpage()
             elif kind == "install" and not accept_any:
                 _, walker = stage1
-                self.write_install(self.buffers[walker].leaf, self.buffers[walker].harts)
-                self.buffers[walker].valid = False
+                self.write_install(inputs.install_leaf[walker], inputs.install_harts[walker])
 
         if inputs.clear_all:
             for tlb_set in self.sets:
@@ -370,18 +372,16 @@ class StlbModel:
                     state.pending.discard(scan_set)
         self.done = next_done
 
-        # Install buffers
-        for walker, buffer in enumerate(self.buffers):
-            take = inputs.install_valid[walker] and decision["install_ready"][walker]
-            if accept_any:
-                self.buffers[walker] = Buffer()
-            elif take:
-                harts = inputs.install_harts[walker]
-                self.buffers[walker] = Buffer(harts != 0, inputs.install_leaf[walker], harts, 0)
-            elif buffer.valid:
-                granted = grant == "install" and decision["install_walker"] == walker
-                if not granted and buffer.age < INSTALL_AGE_LIMIT:
-                    buffer.age += 1
+        # Install ages
+        for walker in range(self.walkers):
+            granted = grant == "install" and decision["install_walker"] == walker
+            if not inputs.install_valid[walker] or granted:
+                self.install_age[walker] = 0
+            elif self.install_age[walker] < INSTALL_AGE_LIMIT:
+                self.install_age[walker] += 1
+            if granted:
+                self.granted_install[walker] = (inputs.install_leaf[walker],
+                                                inputs.install_harts[walker])
 
         # Stage 0 to stage 1
         if grant == "lookup":

@@ -12,6 +12,10 @@ LEAF_WIDTH = 95
 PERM_ALL = 0b11111
 IDLE_FENCE = Fence(0, 0)
 WATCHDOG_CYCLES = 20000
+# After a write or a drop a walker is idle for a cycle, and its next leaf needs a start and a
+# PTE read, so its install port stays low for at least two cycles.
+INSTALL_GAP = 2
+INSTALL_WRITE_BOUND = 11
 
 
 def pack(values, width):
@@ -41,7 +45,11 @@ class Harness:
         self.clear_all_next = False
         self.responses = []  # (cycle, port, vpn, asid, hit, leaf)
         self.granted_vpn = [None] * NUM_PORTS
-        self.install_taken_at = []  # (cycle, walker, leaf)
+        self.install_gap = [0] * self.walkers
+        self.offered_at = [None] * self.walkers  # first offer of the head install
+        self.offered_in_fence = [False] * self.walkers
+        self.installs_written = []  # (first offer, write, walker, leaf)
+        self.installs_dropped = []  # (first offer, acceptance, walker, leaf)
         self.grant_cycles = []
         self.sram_reads = 0
 
@@ -75,7 +83,9 @@ class Harness:
         self.lookups[port] = (vpn, asid, hold)
 
     def install(self, walker, leaf, harts):
-        self.install_queue[walker % self.walkers].append((leaf, harts))
+        # A walk whose hart mask is empty ends without an install, so nothing is offered.
+        if harts:
+            self.install_queue[walker % self.walkers].append((leaf, harts))
 
     def fence(self, hart, fence):
         self.fence_queue[hart].append(fence)
@@ -89,11 +99,14 @@ class Harness:
         req_valid = [self.lookups[p] is not None for p in range(NUM_PORTS)]
         req_vpn = [self.lookups[p][0] if req_valid[p] else 0 for p in range(NUM_PORTS)]
         req_asid = [self.lookups[p][1] if req_valid[p] else 0 for p in range(NUM_PORTS)]
-        install_valid = [bool(queue) for queue in self.install_queue]
+        accept = [bool(self.fence_queue[h]) and not self.fence_open[h] for h in range(NUM_HARTS)]
+        # The walker masks its offer in an acceptance cycle and drops it at that edge.
+        offering = [bool(queue) and gap == 0
+                    for queue, gap in zip(self.install_queue, self.install_gap)]
+        install_valid = [offer and not any(accept) for offer in offering]
         install_leaf = [queue[0][0] if queue else Leaf(0, 0, 0, 0, 0, 0)
                         for queue in self.install_queue]
         install_harts = [queue[0][1] if queue else 0 for queue in self.install_queue]
-        accept = [bool(self.fence_queue[h]) and not self.fence_open[h] for h in range(NUM_HARTS)]
         fences = [self.fence_queue[h][0] if accept[h] else IDLE_FENCE for h in range(NUM_HARTS)]
         clear_all = self.clear_all_next
 
@@ -134,9 +147,29 @@ class Harness:
                 if not hold:
                     self.lookups[port] = None
         for walker in range(self.walkers):
-            if install_valid[walker] and expected.install_ready[walker]:
+            if offering[walker] and self.offered_at[walker] is None:
+                self.offered_at[walker] = cycle
+                self.offered_in_fence[walker] = False
+            if offering[walker]:
+                self.offered_in_fence[walker] |= expected.busy
+            written = install_valid[walker] and expected.install_ready[walker]
+            dropped = offering[walker] and any(accept)
+            if written or dropped:
                 leaf, _ = self.install_queue[walker].pop(0)
-                self.install_taken_at.append((cycle, walker, leaf))
+                offered = self.offered_at[walker]
+                if written:
+                    self.installs_written.append((offered, cycle, walker, leaf))
+                    # Installs that wait behind a fence scan are outside the bound.
+                    if not self.offered_in_fence[walker]:
+                        assert cycle - offered <= INSTALL_WRITE_BOUND, (
+                            f"cycle {cycle}: install of walker {walker} offered at {offered} "
+                            f"written {cycle - offered} cycles later")
+                else:
+                    self.installs_dropped.append((offered, cycle, walker, leaf))
+                self.offered_at[walker] = None
+                self.install_gap[walker] = INSTALL_GAP
+            elif self.install_gap[walker]:
+                self.install_gap[walker] -= 1
         for hart in range(NUM_HARTS):
             if expected.stlb_done[hart]:
                 self.fence_open[hart] = False
@@ -181,7 +214,7 @@ class Harness:
             await self.cycle()
 
     async def settle(self, limit=2000):
-        """Run until nothing is queued, buffered or running."""
+        """Run until nothing is queued, offered or running."""
         for _ in range(limit):
             idle = (not any(self.lookups) and not any(self.install_queue)
                     and not any(self.fence_queue) and not any(self.fence_open)
@@ -410,13 +443,33 @@ async def install_age_limit(dut):
     entry = leaf(0x2000)
     harness.install(0, entry, 0b01)
     await harness.run(20)
-    taken = harness.install_taken_at[0][0]
-    idle = [c for c in range(taken + 1, taken + 20)
+    offered, written, _, _ = harness.installs_written[0]
+    idle = [c for c in range(offered, offered + 20)
             if c not in {g[0] for g in harness.grant_cycles}]
-    assert idle == [taken + 9, taken + 10], f"install slots {idle}, taken at {taken}"
+    assert idle == [offered + 8, offered + 9], f"install slots {idle}, offered at {offered}"
+    assert written == offered + 9, f"written at {written}, offered at {offered}"
     for port in range(NUM_PORTS):
         harness.lookups[port] = None
     assert (await harness.probe(0, entry.vpn, 1)) == (True, entry)
+
+
+@cocotb.test()
+async def install_write_bound(dut):
+    """Two installs offered together under full lookup load are both written in 11 cycles."""
+    harness = await start(dut)
+    for port in range(NUM_PORTS):
+        harness.lookup(port, 0x1100 + port, 2, hold=True)
+    await harness.run(3)
+    entries = [leaf(0x2100 + walker, ppn=0x500 + walker) for walker in range(harness.walkers)]
+    for walker, entry in enumerate(entries):
+        harness.install(walker, entry, 0b11)
+    await harness.run(20)
+    delays = sorted(written - offered for offered, written, _, _ in harness.installs_written)
+    assert delays == [9, 11][:harness.walkers], f"write delays {delays}"
+    for port in range(NUM_PORTS):
+        harness.lookups[port] = None
+    for entry in entries:
+        assert (await harness.probe(2, entry.vpn, 1)) == (True, entry)
 
 
 @cocotb.test()
@@ -569,7 +622,7 @@ async def installs_dropped_at_accept(dut):
     await harness.settle()
     assert not (await harness.probe(0, first.vpn, 1))[0]
 
-    # Install held in its buffer behind lookups, then a fence
+    # Install held on offer behind lookups, then a fence
     for port in range(NUM_PORTS):
         harness.lookup(port, 0x900 + port, 1, hold=True)
     await harness.run(2)
@@ -581,6 +634,7 @@ async def installs_dropped_at_accept(dut):
     for port in range(NUM_PORTS):
         harness.lookups[port] = None
     await harness.settle()
+    assert harness.installs_dropped[-1][3] == second
     assert not (await harness.probe(0, second.vpn, 1))[0]
 
     # Install in its write cycle when the fence is accepted
@@ -591,7 +645,7 @@ async def installs_dropped_at_accept(dut):
     await harness.settle()
     assert not (await harness.probe(0, third.vpn, 1))[0]
 
-    # A zero hart mask installs nothing
+    # A walk with an empty hart mask offers nothing and installs nothing
     await install_now(harness, 0, leaf(0x830), 0)
     assert not (await harness.probe(0, 0x830, 1))[0]
 
