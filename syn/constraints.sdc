@@ -9,7 +9,10 @@ set_clock_uncertainty -hold 20 [get_clocks clk]
 
 # PORT BUDGETS
 set input_delay_max [expr {0.30 * $clk_period}]
-set input_delay_min 100
+# A neighbour on the same clock tree launches no earlier than the earliest clock arrival in the
+# tree at the fast corner (211 ps after clock tree synthesis of the small build) plus a flop's
+# clock-to-output (about 40 ps). A smaller figure makes the flow add hold buffers on every input.
+set input_delay_min 250
 set output_delay_max [expr {0.30 * $clk_period}]
 set output_delay_min 50
 

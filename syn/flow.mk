@@ -28,6 +28,11 @@ export ADDITIONAL_LIBS = $(foreach macro,$(BG_MACROS),$(PLATFORM_DIR)/lib/NLDM/$
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
+# TIMING REPAIR
+# Hold is repaired with margin before detailed routing, so that the routed parasitics cannot
+# take a path that was fixed to exactly zero below it. ASAP7 units are picoseconds.
+export HOLD_SLACK_MARGIN = 20
+
 # FLOORPLAN
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
