@@ -83,6 +83,14 @@ module bg_tlb_top
   logic                  stlb_busy;
   logic                  fence_idle;
 
+  // Handshake outputs before the reset gate
+  logic [NUM_PORTS-1:0]  port_req_ready;
+  logic [NUM_PORTS-1:0]  port_rsp_valid;
+  logic [NUM_HARTS-1:0]  engine_fence_ready;
+  logic [NUM_HARTS-1:0]  engine_fence_done;
+  logic                  axi_arvalid;
+  logic                  axi_rready;
+
   for (genvar hart = 0; hart < NUM_HARTS; hart++) begin : g_hart
     assign hart_satp[hart] = satp_t'(satp[hart]);
   end
@@ -96,13 +104,13 @@ module bg_tlb_top
         .clk       (clk),
         .rst_n     (rst_n),
         .req_valid (req_valid[port]),
-        .req_ready (req_ready[port]),
+        .req_ready (port_req_ready[port]),
         .req_vaddr (req_vaddr[port]),
         .req_access(access_e'(req_access[port])),
         .req_priv  (priv_e'(req_priv[port])),
         .req_sum   (req_sum[port]),
         .req_mxr   (req_mxr[port]),
-        .rsp_valid (rsp_valid[port]),
+        .rsp_valid (port_rsp_valid[port]),
         .rsp_ready (rsp_ready[port]),
         .rsp_paddr (rsp_paddr[port]),
         .rsp_fault (rsp_fault[port]),
@@ -179,7 +187,7 @@ module bg_tlb_top
       .clk          (clk),
       .rst_n        (rst_n),
       .walker       (axi_bus),
-      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arvalid(axi_arvalid),
       .m_axi_arready(m_axi_arready),
       .m_axi_arid   (m_axi_arid),
       .m_axi_araddr (m_axi_araddr),
@@ -190,7 +198,7 @@ module bg_tlb_top
       .m_axi_arcache(m_axi_arcache),
       .m_axi_arprot (m_axi_arprot),
       .m_axi_rvalid (m_axi_rvalid),
-      .m_axi_rready (m_axi_rready),
+      .m_axi_rready (axi_rready),
       .m_axi_rid    (m_axi_rid),
       .m_axi_rdata  (m_axi_rdata),
       .m_axi_rresp  (m_axi_rresp),
@@ -202,12 +210,12 @@ module bg_tlb_top
       .clk            (clk),
       .rst_n          (rst_n),
       .fence_valid    (fence_valid),
-      .fence_ready    (fence_ready),
+      .fence_ready    (engine_fence_ready),
       .fence_use_vaddr(fence_use_vaddr),
       .fence_vaddr    (fence_vaddr),
       .fence_use_asid (fence_use_asid),
       .fence_asid     (fence_asid),
-      .fence_done     (fence_done),
+      .fence_done     (engine_fence_done),
       .closed         (ports_closed),
       .hold           (|port_fence_hold),
       .stale_walk     (|walker_stale),
@@ -215,6 +223,17 @@ module bg_tlb_top
       .inval          (inval_bus),
       .idle           (fence_idle)
   );
+
+  // RESET GATE
+  // The flops behind these outputs take the reset one edge late, so without the gate they would
+  // show their old values in the first cycle of reset. The gate keeps every handshake closed in
+  // every cycle with rst_n low, which AXI also asks of ARVALID.
+  assign req_ready     = port_req_ready & {NUM_PORTS{rst_n}};
+  assign rsp_valid     = port_rsp_valid & {NUM_PORTS{rst_n}};
+  assign fence_ready   = engine_fence_ready & {NUM_HARTS{rst_n}};
+  assign fence_done    = engine_fence_done & {NUM_HARTS{rst_n}};
+  assign m_axi_arvalid = axi_arvalid && rst_n;
+  assign m_axi_rready  = axi_rready && rst_n;
 
   // Q-CHANNEL
   assign quiescent = (&port_empty) && !(|walker_busy) && !stlb_busy && fence_idle &&

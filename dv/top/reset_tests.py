@@ -13,7 +13,8 @@ from bg_model import sv39
 from bg_model.sv39 import PRIV_M, PTE_G, PTE_R, PTE_V, PTE_X
 from bg_top_tb import CLOCK_NS, NUM_HARTS, NUM_PORTS, PageTableRam, metric
 from coverage_tests import HeldArEnv
-from fence_tests import FORMS, OPEN_AFTER_RESET, PPN_FIELD
+from fence_tests import (FORMS, OPEN_AFTER_RESET, PPN_FIELD, FenceBase, asid_of, small_vaddr,
+                         standard_setup)
 from qchannel_tests import Q_STATES, QBase, QMonitor
 from top_tests import (Traffic, choose_access, current_build, fence_item, latency_range,
                        make_image, request, seeds_to_run)
@@ -27,10 +28,13 @@ RESET_KINDS = ("walk", "ar_held", "r_beat", "fence", "backpressure", "random",
                "again") + Q_PHASES
 
 # Conditions that must have been live at some reset of the run
-REQUIRED_AT_RESET = ("read outstanding", "ar held", "r beat at reset edge",
-                     "ar at reset edge", "fence running", "response held",
+REQUIRED_AT_RESET = ("read outstanding", "ar held", "r beat offered at reset",
+                     "ar offered at reset", "fence running", "response held",
                      "qreq_n low at reset end", "presented in reset",
-                     "reset soon after reset") + Q_PHASES
+                     "presented in first reset cycle", "reset soon after reset") + Q_PHASES
+
+# Outputs that are low in every reset cycle, the first one included
+GATED_OUTPUTS = ("req_ready", "fence_ready", "rsp_valid", "fence_done")
 
 # Cycles after a closing or stopped Q-Channel output in which fence_ready may still be low
 Q_REOPEN_CYCLES = 4
@@ -43,9 +47,9 @@ class ResetMemory(PageTableRam):
     """PTE memory whose reset the environment drives.
 
     The subordinate takes the block's synchronous reset at the first rising edge with rst_n
-    low, so it can still take an AR or send an R beat in the first reset cycle. It can also
-    be reset when rst_n falls, as with an asynchronously asserted ARESETn. To the block that
-    looks like ARREADY and RVALID held low in the first reset cycle, which is also legal.
+    low, so it can still offer ARREADY and an R beat in the first reset cycle, when the
+    block's ARVALID and RREADY are already low. It can also be reset when rst_n falls, as
+    with an asynchronously asserted ARESETn.
     """
 
     def __init__(self, dut, clock, seed=0, snapshot=False):
@@ -54,6 +58,27 @@ class ResetMemory(PageTableRam):
     def hold(self, state):
         for part in (self, self.ar_channel, self.r_channel):
             part.assert_reset(state)
+
+
+# MODEL FEED
+def feed_model(bench, seen, cycle):
+    """Hand the scoreboard each cycle's responses and live satp values, for the rules on
+    answers while a fence runs and on translations shared between harts."""
+    sb = bench.scoreboard
+    if bench.in_reset:
+        sb.shown.clear()
+        return
+    for port in range(NUM_PORTS):
+        sb.observe(port, cycle, seen["rsp_valid"][port], seen["rsp_paddr"][port],
+                   seen["rsp_fault"][port])
+    for hart in range(NUM_HARTS):
+        sb.note_satp(hart, cycle, bench.satp[hart])
+
+
+def share_slack(latency_high):
+    # A leaf read is cached at its R beat, up to the memory latency later, and a beat may
+    # wait a few cycles for an older one.
+    return latency_high + 4
 
 
 # ENVIRONMENT
@@ -71,6 +96,8 @@ class ResetEnv(HeldArEnv):
         self.at_reset = Counter()
         self.reset_log = []
         self.q_closed = set()
+        self.ar_before_reset = False
+        self.reset_transfers = 0
 
     async def start(self, image_words=None, error_words=None, latency=(20, 20), seed=0,
                     reset_cycles=5, out_of_order=False, r_gap=0.0):
@@ -86,6 +113,8 @@ class ResetEnv(HeldArEnv):
         self.ram.error_words = self.history.error_words
         self.cycle_hooks.append(self.reset_hook)
         self.monitors.append(self.reset_monitor)
+        self.monitors.append(feed_model)
+        self.scoreboard.share_slack = share_slack(latency[1])
         self.apply_inputs(initial=True)
         dut.rst_n.value = 0
         dut.clk.value = 0
@@ -136,8 +165,12 @@ class ResetEnv(HeldArEnv):
         if self.in_reset and presented and not seen["qactive"]:
             sb.error(f"cycle {cycle}: qactive low in reset with a request or fence presented")
 
+        if self.in_reset:
+            self.check_reset_cycle(seen, cycle)
+
         # Last cycle before reset
         if not self.in_reset and cycle + 1 == self.reset_window[0]:
+            self.ar_before_reset = bool(seen["arvalid"] and not seen["arready"])
             state = Q_STATES.get((self.driven["qreq_n"], seen["qaccept_n"], seen["qdeny"]))
             found = {
                 "read outstanding": bool(self.reads),
@@ -153,8 +186,11 @@ class ResetEnv(HeldArEnv):
 
         # First reset cycle, with the memory still running when it resets at the edge
         if self.in_reset and cycle == self.reset_starts[-1] and cycle:
-            self.note_reset({"ar at reset edge": bool(seen["arvalid"] and seen["arready"]),
-                             "r beat at reset edge": bool(seen["rvalid"] and seen["rready"])})
+            self.note_reset({"ar offered at reset": self.ar_before_reset and
+                             bool(seen["arready"]),
+                             "r beat offered at reset": bool(seen["rvalid"]),
+                             "presented in first reset cycle":
+                                 any(self.driven["req_valid"]) or any(self.driven["fence_valid"])})
 
         # Every output but qactive is a flop that took the reset at the last reset edge
         if not self.in_reset and cycle == self.reset_ends[-1]:
@@ -164,6 +200,40 @@ class ResetEnv(HeldArEnv):
             for name in ("arvalid", "qaccept_n", "qdeny"):
                 if seen[name]:
                     sb.error(f"cycle {cycle}: {name} high in the first cycle after reset")
+
+    def check_reset_cycle(self, seen, cycle):
+        """Every ready and valid output is low in each reset cycle, so nothing is transferred
+        whatever the hart and the memory present."""
+        sb = self.scoreboard
+        first = cycle == self.reset_starts[-1]
+        where = "the first reset cycle" if first else "reset"
+        if first:
+            for name in GATED_OUTPUTS:
+                if any(seen[name]):
+                    sb.error(f"cycle {cycle}: {name} {seen[name]} in {where}")
+            if seen["arvalid"]:
+                sb.error(f"cycle {cycle}: arvalid high in {where}")
+        if seen["rready"]:
+            sb.error(f"cycle {cycle}: rready high in {where}")
+
+        transfers = []
+        for port in range(NUM_PORTS):
+            if self.driven["req_valid"][port] and seen["req_ready"][port]:
+                transfers.append(f"request on port {port}")
+            if seen["rsp_valid"][port] and self.ports[port].rsp_ready:
+                transfers.append(f"response on port {port}")
+        for hart in range(NUM_HARTS):
+            if self.driven["fence_valid"][hart] and seen["fence_ready"][hart]:
+                transfers.append(f"fence of hart {hart}")
+            if seen["fence_done"][hart]:
+                transfers.append(f"fence_done of hart {hart}")
+        if seen["arvalid"] and seen["arready"]:
+            transfers.append("AR")
+        if seen["rvalid"] and seen["rready"]:
+            transfers.append("R beat")
+        if transfers:
+            self.reset_transfers += len(transfers)
+            sb.error(f"cycle {cycle}: {', '.join(transfers)} transferred in {where}")
 
     def note_reset(self, found):
         for name, live in found.items():
@@ -424,6 +494,7 @@ class ResetScheduler:
 
         # Requests on every port and fences from one or both harts as reset ends
         self.pending = []
+        self.first_cycle = rng.random() < settings["first_cycle"]
         for agent in bench.ports:
             satp = bench.satp[agent.hart]
             mine = [vaddr for other, vaddr in changed
@@ -445,9 +516,14 @@ class ResetScheduler:
             self.pending.append(("fence", agent, item))
 
     def present(self, bench, agent, item, cycle):
-        # From the second reset cycle on, so that no transfer can happen while the outputs
-        # still show their values from before reset
-        if self.first - cycle > 1 and self.rng.random() < self.settings["early"]:
+        # The hooks that show early items have run in this cycle, so the agent takes an item
+        # for the first reset cycle directly.
+        if self.first_cycle:
+            item["from"] = cycle
+            item["presented"] = cycle
+            agent.current = item
+            bench.early_items[agent] = item
+        elif self.first - cycle > 1 and self.rng.random() < self.settings["early"]:
             item["from"] = self.rng.randint(cycle + 1, self.first - 1)
             bench.early_items[agent] = item
         else:
@@ -667,6 +743,7 @@ class ResetRandomTest(QBase):
                 await self.new_image(self.image)
                 env.satp = [sets[0][0], sets[1][0]]
             sb.latency_bound = env.response_bound(longest)
+            sb.share_slack = share_slack(longest)
             self.set_error_words(rng, self.image)
 
             self.traffic = PausableTraffic(env, self.image, rng, 1 << 30, settings, sets)
@@ -720,3 +797,241 @@ class ResetRandomTest(QBase):
         stats = sb.stats
         metric("reset_random.responses", stats.responses)
         metric("reset_random.max_latency", stats.max_latency)
+        metric("reset_random.replayed_answers_checked", sb.replay_checked)
+        metric("reset_random.preempted_scans", sb.preemptions)
+
+
+# HANDSHAKES PRESENTED THROUGH RESET
+WARM_PAGE = 0       # small page index of each port's hit, plus the port
+WALK_PAGE = 8       # first walk of each port before reset
+AFTER_PAGE = 16     # first request of each port after reset
+HELD_PORTS = (1, 3)
+RESET_FENCES = (("global", "asid"), ("asid", "vaddr"), ("vaddr_asid", "global"))
+
+
+@pyuvm.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+class ResetHandshakeTest(FenceBase):
+    """rst_n asserted under walks, held ARs, held responses and running fences, with a request
+    on every port, a fence from each hart and rsp_ready presented from the first reset cycle,
+    then the first cycle after reset."""
+
+    def build_phase(self):
+        self.env = ResetEnv("env", self)
+        self.build = current_build()
+        self.settings = CASES[type(self).__name__]
+        self.sets = self.build.stlb_sets
+        self.tags = count(1)
+        self.tables = None
+        self.spaces = None
+        self.found = Counter()
+
+    def arready_pattern(self):
+        while True:
+            yield self.env.force_ar_hold
+
+    # MOMENT OF RESET
+    def moment_reached(self, moment):
+        env = self.env
+        seen = env.seen
+        held = any(seen["rsp_valid"][port] and not env.ports[port].rsp_ready
+                   for port in HELD_PORTS)
+        if not held:
+            return False
+        if moment == "ar_held":
+            return env.ar_waiting is not None
+        if not env.reads:
+            return False
+        if moment == "r_beat":
+            return any(read.due <= env.ram.falls + 1 for read in env.ram.waiting)
+        if moment == "fence":
+            return bool(env.scoreboard.open_fence)
+        return True
+
+    def arm(self, moment, length, state):
+        """Hook that asserts rst_n once the moment is reached. A held AR is released one cycle
+        ahead, so that ARREADY is high in the first reset cycle."""
+        env = self.env
+
+        def hook(bench, now):
+            if state.get("first") is not None or bench.in_reset:
+                return
+            if state.get("release") is not None:
+                if now >= state["release"]:
+                    state["first"] = bench.reset(length) - length
+                    bench.cycle_hooks.remove(hook)
+                return
+            if bench.seen is None or not self.moment_reached(moment):
+                return
+            if moment == "ar_held":
+                bench.force_ar_hold = False
+                state["release"] = now + 1
+                return
+            state["first"] = bench.reset(length) - length
+            bench.cycle_hooks.remove(hook)
+        env.cycle_hooks.append(hook)
+
+    # STIMULUS IN RESET
+    def in_reset(self, round_index, state):
+        """Hook that presents every handshake from the first reset cycle on and changes two
+        leaves without a fence."""
+        env = self.env
+        items = state["items"]
+
+        def hook(bench, now):
+            first = state.get("first")
+            if first is None or now < first:
+                return
+            if not bench.in_reset:
+                bench.cycle_hooks.remove(hook)
+                bench.monitors.remove(count_presented)
+                return
+            if now == first:
+                before = bench.seen
+                state["offered_ready"] = [port for port in range(NUM_PORTS)
+                                          if before["rsp_valid"][port]]
+                for agent in bench.ports:
+                    item = self.item(agent.port, small_vaddr(AFTER_PAGE + agent.port),
+                                     at=first)
+                    if agent.port in HELD_PORTS:
+                        item["vaddr"] = small_vaddr(WARM_PAGE + agent.port) | 0x80
+                    self.show(bench, agent, item, now)
+                    items.append(("request", agent, item))
+                    agent.ready_override = self.reset_ready(agent.port, first,
+                                                            state["offered_ready"])
+                    bench.held_ports.add(agent.port)
+                forms = RESET_FENCES[round_index % len(RESET_FENCES)]
+                for hart, form in enumerate(forms):
+                    item = fence_item(form, small_vaddr(AFTER_PAGE + 2 * hart),
+                                      asid_of(self.spaces[hart]), first)
+                    self.show(bench, bench.fences[hart], item, now)
+                    items.append(("fence", bench.fences[hart], item))
+                for port in HELD_PORTS:
+                    self.move(self.spaces[port // 2], small_vaddr(WARM_PAGE + port))
+
+        def count_presented(bench, seen, now):
+            if bench.in_reset and state.get("first") is not None and now >= state["first"]:
+                state["presented"] += int(all(bench.driven["req_valid"]) and
+                                          all(bench.driven["fence_valid"]))
+        env.cycle_hooks.append(hook)
+        env.monitors.append(count_presented)
+
+    @staticmethod
+    def show(bench, agent, item, now):
+        item["from"] = now
+        item["presented"] = now
+        agent.current = item
+        bench.early_items[agent] = item
+
+    @staticmethod
+    def reset_ready(port, first, offered):
+        # A port that showed a response just before reset takes one in the first reset
+        # cycle, the others hold back, and later cycles alternate.
+        def ready(cycle):
+            if cycle == first:
+                return port in offered
+            return (cycle + port) % 2 == 0
+        return ready
+
+    # ONE ROUND
+    async def round(self, index, moment, length):
+        env = self.env
+        settings = self.settings
+        sb = env.scoreboard
+        await self.settle([(port, small_vaddr(WARM_PAGE + port)) for port in range(NUM_PORTS)])
+        env.memory_reset_at_edge = moment in ("r_beat", "ar_held") or index % 2 == 0
+        counts_before = Counter(env.at_reset)
+        responses_before = sb.stats.responses
+
+        # Traffic with responses held on the data ports
+        for port in HELD_PORTS:
+            env.ports[port].ready_override = lambda cycle: 0
+        if moment == "ar_held":
+            env.force_ar_hold = True
+        for port in range(NUM_PORTS):
+            if port in HELD_PORTS:
+                self.send(port, small_vaddr(WARM_PAGE + port) | 0x40)
+            self.send(port, small_vaddr(WALK_PAGE + port) | 0x40)
+        if moment == "fence":
+            await self.wait_until(lambda: bool(env.reads), 200, "walk read before the fence")
+            self.present(1, "asid", asid=asid_of(self.spaces[1]), at=env.cycle + 1)
+
+        state = {"items": [], "presented": 0}
+        self.arm(moment, length, state)
+        self.in_reset(index, state)
+        label = f"round {index} ({moment}, {length} reset cycles, memory reset at " \
+                f"{'edge' if env.memory_reset_at_edge else 'fall'})"
+        if not await self.wait_until(lambda: state.get("first") is not None and
+                                     env.cycle > state["first"] + length,
+                                     settings["moment_limit"], f"{label}: reset moment"):
+            env.cycle_hooks[:] = [env.reset_hook]
+            env.reset(length)
+            await env.wait_cycles(length + 2)
+            env.monitors.pop()
+            await self.drain(settings["answer_limit"])
+            return
+        end = state["first"] + length
+
+        # First cycle after reset
+        await self.wait_until(lambda: all(self.done(what, agent, item)
+                                          for what, agent, item in state["items"]),
+                              settings["answer_limit"], f"{label}: handshakes presented in reset")
+        for what, agent, item in state["items"]:
+            accept = self.accept_cycle(what, agent, item)
+            if accept is not None and accept - end > OPEN_AFTER_RESET:
+                sb.error(f"{label}: {what} presented from the first reset cycle accepted in "
+                         f"cycle {accept}, reset ended in cycle {end}")
+        await self.drain(settings["answer_limit"])
+
+        # What the reset met
+        found = Counter(env.at_reset)
+        found.subtract(counts_before)
+        # An accepted fence may withdraw every held response, so that moment needs none.
+        needed = {"ar_held": ("ar held", "response held"),
+                  "fence": ("read outstanding", "fence running")}.get(
+                      moment, ("read outstanding", "response held"))
+        for name in needed:
+            if found[name] < 1:
+                sb.error(f"testbench: {label}: reset without {name}")
+        if state["presented"] != length:
+            sb.error(f"testbench: {label}: every handshake presented in {state['presented']} "
+                     f"of {length} reset cycles")
+        for name in ("ar offered at reset", "r beat offered at reset", "fence running"):
+            self.found[name] += found[name] > 0
+        self.found["ready offered to a held response"] += bool(
+            set(state["offered_ready"]) & set(HELD_PORTS))
+        metric(f"reset_handshake.round{index}.{moment}.length{length}",
+               sb.stats.responses - responses_before)
+
+    def accept_cycle(self, what, agent, item):
+        if what == "request":
+            record = self.record(item["tag"])
+            return record.accept if record is not None else None
+        fence = next((fence for fence in agent.completed
+                      if fence.presented == item["presented"]), None)
+        return fence.accept if fence is not None else None
+
+    def done(self, what, agent, item):
+        if what == "request":
+            return self.answered(item["tag"])
+        return any(fence.presented == item["presented"] for fence in agent.completed)
+
+    async def body(self):
+        env = self.env
+        settings = self.settings
+        self.tables, self.spaces = standard_setup()
+        for agent in env.ports:
+            agent.keep_history = True
+        await self.begin(self.tables.words, self.spaces, settings["memory_latency"])
+        env.ram.ar_channel.set_pause_generator(self.arready_pattern())
+
+        rounds = [(moment, length) for length in settings["lengths"]
+                  for moment in settings["moments"]]
+        for index, (moment, length) in enumerate(rounds):
+            await self.round(index, moment, length)
+
+        sb = env.scoreboard
+        for name, value in sorted(self.found.items()):
+            metric(f"reset_handshake.{name.replace(' ', '_')}", value)
+            if not value:
+                sb.error(f"testbench: no reset with {name}")
+        metric("reset_handshake.transfers_in_reset", env.reset_transfers)

@@ -8,6 +8,7 @@ from bg_runner import run_top  # noqa: E402
 from known_issues import cases  # noqa: E402
 
 RESET_TESTS = [
+    "ResetHandshakeTest",
     "ResetRandomTest",
 ]
 

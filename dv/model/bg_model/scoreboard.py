@@ -7,6 +7,10 @@ from . import sv39
 
 LEVEL_SIZE = {0: sv39.PAGE_4K, 1: sv39.PAGE_2M, 2: sv39.PAGE_1G}
 
+# A walk's leaf is written into the shared TLB at most this many cycles after its R beat,
+# and a miss in that time takes the walk's result.
+LEAF_WRITE_LIMIT = 12
+
 
 class CheckError(AssertionError):
     pass
@@ -125,6 +129,24 @@ class Scoreboard:
     When no non-leaf PTE changes, this is the same as letting the whole walk see
     one cycle T. A non-leaf PTE that changed may still be used in its old form
     after a covering fence with use_vaddr, because those forms keep the walk cache.
+
+    Two rules narrow this when the environment feeds them.
+
+    Fences. A request transferred no later than a fence's transfer whose
+    response is first shown after that transfer and no later than the fence's
+    fence_done was translated again after the fence while it ran. No walk starts
+    while a fence runs, so the answer comes from a TLB. It is a translation or a
+    permission fault, the fence does not cover it, and its leaf was read no
+    later than the fence's transfer cycle. When the environment reports each
+    cycle's response (observe), the last unchanged presentation counts.
+
+    Harts. ASIDs are local to a hart. A non-global leaf is cached for the harts
+    whose live satp equals the walk's satp at the leaf's R beat. With live satp
+    values recorded (note_satp), a leaf read at T is legal for a request of hart
+    h under satp S only when h ran S within share_slack cycles after T, or T is
+    no earlier than LEAF_WRITE_LIMIT + share_slack cycles before the transfer of
+    this or an earlier request of h under S, which covers its own walk and a walk
+    it joined.
     """
 
     def __init__(self, history: ImageHistory, num_ports: int = 4, latency_bound: int = 2000,
@@ -143,6 +165,14 @@ class Scoreboard:
         self.stats = Stats()
         self.delivered: List[tuple] = []   # (request, paddr, fault, cycle)
         self.asid_roots: Dict[tuple, int] = {}
+        self.shown: Dict[int, tuple] = {}   # port -> (first cycle, paddr, fault)
+        self.observed = False
+        self.satp_history: Dict[int, List[tuple]] = {}
+        self.share_slack: Optional[int] = None
+        self.hart_windows: Dict[tuple, List[tuple]] = {}
+        self.replay_checked = 0
+        self.preemptions = 0
+        self.preempted: List[tuple] = []   # (global fence, running fence, outcome)
 
     # ERRORS
     def error(self, text: str):
@@ -155,11 +185,52 @@ class Scoreboard:
 
     # RESET
     def reset(self, cycle: int):
+        self.pending_preemptions(cycle)
         for queue in self.queues:
             queue.clear()
         self.open_fence.clear()
         self.asid_roots.clear()
+        self.shown.clear()
+        self.hart_windows.clear()
         self.reset_end = cycle
+
+    # PORT AND HART OBSERVATIONS
+    def observe(self, port: int, cycle: int, valid: int, paddr: int, fault: int):
+        """Record since when a port's response has been shown unchanged. Call it every cycle
+        before the handshakes of that cycle are reported."""
+        self.observed = True
+        if not valid:
+            self.shown.pop(port, None)
+            return
+        payload = (paddr if fault == sv39.FAULT_NONE else None, fault)
+        shown = self.shown.get(port)
+        if shown is None or shown[1:] != payload:
+            self.shown[port] = (cycle,) + payload
+
+    def note_satp(self, hart: int, cycle: int, satp: int):
+        """Record the live satp of a hart in a cycle. Only changes are kept."""
+        history = self.satp_history.setdefault(hart, [])
+        if not history or history[-1][1] != satp:
+            history.append((cycle, satp))
+
+    def share_windows(self, request: Request) -> Optional[List[tuple]]:
+        """Cycles in which a non-global leaf read could have been cached for the request's
+        hart, or None when live satp values are not recorded."""
+        hart = request.port // 2
+        history = self.satp_history.get(hart)
+        if self.share_slack is None or not history:
+            return None
+        slack = self.share_slack
+        windows = []
+        for index, (start, value) in enumerate(history):
+            if value != request.satp:
+                continue
+            end = history[index + 1][0] - 1 if index + 1 < len(history) else None
+            windows.append((start - slack, end))
+        reach = LEAF_WRITE_LIMIT + slack
+        windows.append((request.accept - reach, None))
+        windows += self.hart_windows.get((hart, request.satp), [])
+        return windows
 
     # REQUESTS
     def request(self, request: Request):
@@ -235,15 +306,27 @@ class Scoreboard:
                 return found
             choices[-1] += 1
 
-    def candidates(self, request: Request, cycle: int):
+    def candidates(self, request: Request, cycle: int, replays=(), shared=None):
         """Legal translations for a response delivered in `cycle`.
 
         A completed fence that covers a translation orders the leaf PTE it was made from.
         The forms without a vaddr also order every non-leaf PTE on its path, while the
-        vaddr forms leave cached non-leaf PTEs usable.
+        vaddr forms leave cached non-leaf PTEs usable. replays are the fences still running
+        when the response was made for a request they sent back, and shared the cycles in
+        which a non-global leaf could be cached for the request's hart.
         """
         legal = []
         for result, windows in self.walks(request, cycle):
+            if result.passthrough:
+                legal.append(result)
+                continue
+            ceiling = cycle
+            if replays:
+                if not result.cacheable or any(fence.covers(result, request.satp, request.vaddr)
+                                               for fence in replays):
+                    continue
+                ceiling = min(fence.accept for fence in replays)
+            allowed = None if result.is_global else shared
             floor_leaf = self.reset_end
             floor_path = self.reset_end
             for fence in self.fences:
@@ -259,11 +342,30 @@ class Scoreboard:
                 moment = max(moment, first)
                 if index == len(windows) - 1:
                     moment = max(moment, floor_leaf)
-                if moment > last:
+                    last = min(last, ceiling)
+                    if allowed is not None:
+                        moment = earliest_in(allowed, moment, last)
+                if moment is None or moment > last:
                     break
             else:
                 legal.append(result)
         return legal
+
+    def replaying_fences(self, request: Request, port: int, cycle: int) -> List[Fence]:
+        """Fences that sent the request back and were still running when the delivered
+        response was first shown."""
+        shown = self.shown.pop(port, None)
+        if self.observed:
+            first = shown[0] if shown is not None else cycle
+        else:
+            # Without observations the first valid cycle counts only while no fence could
+            # have withdrawn the response since.
+            first = request.first_valid if request.first_valid is not None else cycle
+            if any(first <= fence.accept < cycle for fence in self.fences):
+                return []
+        return [fence for fence in self.fences
+                if fence.accept >= self.reset_end and request.accept <= fence.accept < first
+                and (fence.done is None or first <= fence.done)]
 
     def response(self, port: int, cycle: int, paddr: int, fault: int):
         if not self.queues[port]:
@@ -277,20 +379,50 @@ class Scoreboard:
         if latency > self.latency_bound:
             self.error(f"port {port}: response after {latency} cycles (bound "
                        f"{self.latency_bound}) for vaddr {request.vaddr:#x}")
-        legal = self.candidates(request, cycle)
+        replays = self.replaying_fences(request, port, cycle)
+        shared = self.share_windows(request)
+        if replays:
+            self.replay_checked += 1
+        legal = self.candidates(request, cycle, replays, shared)
         newest = sv39.translate(self.history.reader(cycle), request.satp, request.vaddr,
                                 request.access, request.priv, request.sum, request.mxr)
         if not any(r.matches(paddr, fault) for r in legal):
-            self.error(
-                f"port {port}: cycle {cycle} vaddr {request.vaddr:#x} access {request.access} "
-                f"priv {request.priv} sum {request.sum} mxr {request.mxr} satp "
-                f"{request.satp:#x} accepted {request.accept}: seen paddr {paddr:#x} fault "
-                f"{fault}, expected paddr {newest.paddr:#x} fault {newest.fault}"
-                + (f" ({len(legal)} legal answers)" if len(legal) > 1 else ""))
+            text = (f"port {port}: cycle {cycle} vaddr {request.vaddr:#x} access "
+                    f"{request.access} priv {request.priv} sum {request.sum} mxr {request.mxr} "
+                    f"satp {request.satp:#x} accepted {request.accept}: seen paddr {paddr:#x} "
+                    f"fault {fault}, expected paddr {newest.paddr:#x} fault {newest.fault}"
+                    + (f" ({len(legal)} legal answers)" if len(legal) > 1 else ""))
+            self.error(text + self.narrowed_by(request, cycle, paddr, fault, replays, shared))
         elif not newest.matches(paddr, fault):
             self.stats.stale_allowed += 1
+        if shared is not None:
+            self.add_hart_window(port // 2, request, cycle)
         self.delivered.append((request, paddr, fault, cycle))
         return request
+
+    def add_hart_window(self, hart: int, request: Request, cycle: int):
+        windows = self.hart_windows.setdefault((hart, request.satp), [])
+        start = request.accept - LEAF_WRITE_LIMIT - self.share_slack
+        if windows and windows[-1][0] <= start <= windows[-1][1] + 1:
+            windows[-1] = (windows[-1][0], max(windows[-1][1], cycle))
+        else:
+            windows.append((start, cycle))
+
+    def narrowed_by(self, request, cycle, paddr, fault, replays, shared) -> str:
+        """Which narrowing rule turned a legal answer into an error, if one did."""
+        def legal_with(replay_fences, windows):
+            return any(r.matches(paddr, fault)
+                       for r in self.candidates(request, cycle, replay_fences, windows))
+
+        if not legal_with((), None):
+            return ""
+        if replays and not legal_with(replays, None):
+            running = ", ".join(f"hart {fence.hart} {fence.form} accepted {fence.accept} "
+                                f"done {fence.done}" for fence in replays)
+            return (f" (answered before fence_done after being sent back by: {running}, so "
+                    f"only an uncovered cached translation read before the fence is legal)")
+        return (f" (leaf not cached for hart {request.port // 2}: it did not run this satp "
+                f"when the leaf was read, and no walk of its own read it)")
 
     # FENCES
     def fence_accept(self, fence: Fence):
@@ -311,10 +443,55 @@ class Scoreboard:
             self.error(f"hart {hart}: fence_done in cycle {cycle} with no fence running")
             return None
         fence.done = cycle
+        self.check_preemption(fence)
         return fence
+
+    def check_preemption(self, fence: Fence):
+        """A global fence accepted in cycle a pre-empts the other hart's fence that runs in
+        that cycle, of any form. That fence is done in the global fence's done cycle, or by
+        a + 1 when it had finished on its own. Each pair is judged once, when both are done."""
+        for other in self.fences:
+            if other is fence or other.hart == fence.hart or other.done is None:
+                continue
+            for clear, running in ((fence, other), (other, fence)):
+                if clear.form == "global":
+                    self.judge_preemption(clear, running)
+
+    def judge_preemption(self, clear: Fence, running: Fence):
+        if running.accept < self.reset_end or not running.accept <= clear.accept <= running.done:
+            return
+        self.preemptions += 1
+        if running.done <= clear.accept + 1:
+            self.preempted.append((clear, running, "finished"))
+            return
+        if running.done == clear.done:
+            self.preempted.append((clear, running, "same cycle"))
+            return
+        self.preempted.append((clear, running, "late"))
+        self.error(f"hart {clear.hart} global fence accepted in cycle {clear.accept} while the "
+                   f"{running.form} fence of hart {running.hart} (accepted {running.accept}) "
+                   f"ran: done in cycles {clear.done} and {running.done}, expected the second "
+                   f"by cycle {clear.accept + 1} or in cycle {clear.done}")
+
+    def pending_preemptions(self, cycle: Optional[int]):
+        """Fences still running after a global fence that pre-empted them was done, seen at
+        a reset ending in cycle, or at the end of the test when cycle is None."""
+        for running in self.open_fence.values():
+            for clear in self.fences:
+                if clear.hart == running.hart or clear.form != "global" or clear.done is None:
+                    continue
+                if running.accept <= clear.accept and (cycle is None or clear.done < cycle):
+                    self.preemptions += 1
+                    self.preempted.append((clear, running, "late"))
+                    self.error(f"hart {clear.hart} global fence accepted in cycle "
+                               f"{clear.accept} and done in cycle {clear.done}, but the "
+                               f"{running.form} fence of hart {running.hart} (accepted "
+                               f"{running.accept}) was still running "
+                               f"{'at the end' if cycle is None else f'in cycle {cycle}'}")
 
     # END OF TEST
     def check_drained(self):
+        self.pending_preemptions(None)
         for port, queue in enumerate(self.queues):
             if queue:
                 self.error(f"port {port}: {len(queue)} requests never answered, oldest "
@@ -327,3 +504,14 @@ class Scoreboard:
         return (f"requests {s.requests} responses {s.responses} faults {s.faults} "
                 f"fences {s.fences} stale answers {s.stale_allowed} "
                 f"max latency {s.max_latency} errors {len(self.errors)}")
+
+
+def earliest_in(windows, low, high):
+    """Earliest cycle in [low, high] inside one of the (first, last) windows, last None meaning
+    open-ended, or None."""
+    best = None
+    for first, last in windows:
+        start = max(first, low)
+        if (last is None or start <= last) and start <= high:
+            best = start if best is None else min(best, start)
+    return best

@@ -97,6 +97,12 @@ class Translation:
     level: Optional[int] = None      # level the walk stopped at
     is_global: bool = False          # OR of G along the path
     passthrough: bool = False
+    structural: bool = False         # fault of orders 1 to 9, never cached
+
+    @property
+    def cacheable(self) -> bool:
+        """True when a TLB may hold this outcome: a translation or a permission fault."""
+        return not self.passthrough and not self.structural
 
     def response(self) -> Tuple[int, int]:
         """What a port returns: (paddr, fault), paddr zeroed on a fault."""
@@ -142,9 +148,10 @@ def translate(read_pte: Callable[[int], Tuple[int, bool]], satp: int, vaddr: int
     if priv == PRIV_M or satp_mode(satp) != SATP_MODE_SV39:
         return passthrough(vaddr)
 
-    def page_fault(level, pte=None, size=None, is_global=False):
+    def page_fault(level, pte=None, size=None, is_global=False, structural=True):
         return Translation(paddr=0, fault=FAULT_PAGE, cause=_PAGE_CAUSE[access],
-                           size=size, leaf_pte=pte, level=level, is_global=is_global)
+                           size=size, leaf_pte=pte, level=level, is_global=is_global,
+                           structural=structural)
 
     table = satp_ppn(satp) << 12
     is_global = False
@@ -154,7 +161,7 @@ def translate(read_pte: Callable[[int], Tuple[int, bool]], satp: int, vaddr: int
         pte, ok = read_pte(pte_addr)
         if not ok:
             return Translation(paddr=0, fault=FAULT_ACCESS, cause=_ACCESS_CAUSE[access],
-                               level=level)
+                               level=level, structural=True)
 
         # Reserved encodings of every PTE
         if not pte & PTE_V or (pte & PTE_W and not pte & PTE_R):
@@ -183,12 +190,12 @@ def translate(read_pte: Callable[[int], Tuple[int, bool]], satp: int, vaddr: int
     else:
         size = (PAGE_4K, PAGE_2M, PAGE_1G)[level]
 
-    if not permitted(pte, access, priv, sum, mxr):
-        return page_fault(level, pte, size, is_global)
     if level > 0 and ppn & ((1 << (VPN_PART_BITS * level)) - 1):
         return page_fault(level, pte, size, is_global)
     if not pte & PTE_A:
         return page_fault(level, pte, size, is_global)
+    if not permitted(pte, access, priv, sum, mxr):
+        return page_fault(level, pte, size, is_global, structural=False)
 
     offset_mask = PAGE_BYTES[size] - 1
     paddr = ((ppn << 12) & ~offset_mask) | (vaddr & offset_mask)
