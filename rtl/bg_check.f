@@ -19,3 +19,5 @@ rtl/check/bg_activity_checker.sv
 rtl/check/bg_activity_bind.sv
 rtl/check/bg_cover.sv
 rtl/check/bg_cover_bind.sv
+rtl/check/bg_bound_checker.sv
+rtl/check/bg_bound_bind.sv

@@ -47,6 +47,7 @@ module bg_miss_tracker
   logic          [     NUM_WALKERS-1:0]                  walk_start;
   logic          [     NUM_WALKERS-1:0]                  walk_busy;
   logic          [     NUM_WALKERS-1:0]                  walk_done;
+  logic          [     NUM_WALKERS-1:0]                  walk_held;
   fault_e                                                walk_fault     [NUM_WALKERS];
   leaf_t                                                 walk_leaf      [NUM_WALKERS];
   logic          [     NUM_WALKERS-1:0][  NUM_HARTS-1:0] install_harts;
@@ -87,17 +88,23 @@ module bg_miss_tracker
   logic          [       NUM_PORTS-1:0]                  slot_waiting;
   logic          [       NUM_PORTS-1:0]                  slot_attached;
   logic          [       NUM_PORTS-1:0]                  epoch_current;
+  logic          [       NUM_PORTS-1:0]                  lookup_answer;
   logic          [       NUM_PORTS-1:0]                  lookup_hit;
   logic          [       NUM_PORTS-1:0]                  lookup_miss;
   logic          [       NUM_PORTS-1:0]                  satp_live;
+  logic          [       NUM_PORTS-1:0][NUM_WALKERS-1:0] key_equal;
   logic          [       NUM_PORTS-1:0][NUM_WALKERS-1:0] key_match;
+  logic          [       NUM_PORTS-1:0][NUM_WALKERS-1:0] key_result;
   logic          [       NUM_PORTS-1:0]                  match_any;
   logic          [       NUM_PORTS-1:0]                  match_live;
-  logic          [       NUM_PORTS-1:0]                  match_done;
+  logic          [       NUM_PORTS-1:0]                  match_result;
   walker_index_t [       NUM_PORTS-1:0]                  match_walker;
+  walker_index_t [       NUM_PORTS-1:0]                  result_walker;
   count_t                                                older_count    [  NUM_PORTS];
   logic          [       NUM_PORTS-1:0]                  start_allowed;
   logic          [       NUM_PORTS-1:0]                  join_now;
+  logic          [       NUM_PORTS-1:0]                  take_ready;
+  logic          [       NUM_PORTS-1:0]                  take_now;
   logic          [       NUM_PORTS-1:0]                  start_now;
   logic          [       NUM_PORTS-1:0]                  retry_now;
   logic          [       NUM_PORTS-1:0]                  wait_now;
@@ -106,6 +113,7 @@ module bg_miss_tracker
 
   // WALKER ALLOCATION
   logic          [     NUM_WALKERS-1:0]                  walker_free;
+  logic          [     NUM_WALKERS-1:0]                  result_ready;
   count_t                                                free_count;
   walker_index_t                                         first_free;
 
@@ -139,6 +147,7 @@ module bg_miss_tracker
   for (genvar walker = 0; walker < NUM_WALKERS; walker++) begin : g_walk_wiring
     assign walk_busy[walker]          = walk[walker].busy;
     assign walk_done[walker]          = walk[walker].done;
+    assign walk_held[walker]          = walk[walker].held;
     assign walk_fault[walker]         = walk[walker].fault;
     assign walk_leaf[walker]          = walk[walker].leaf;
 
@@ -166,6 +175,11 @@ module bg_miss_tracker
   assign wc_probe.vpn     = probe_vpn;
   assign wc_probe.asid    = probe_satp.asid;
   assign wc_probe.hart    = probe_hart;
+
+  // WALK RESULTS
+  // A walk's result stays on offer from its last R beat until its leaf is written into the
+  // shared TLB. The walker holds the leaf and stays busy until then, so its record is intact.
+  assign result_ready = (walk_active_q & walk_done) | walk_held;
 
   // WALKER ALLOCATION
   // The walk record also marks its walker taken, so allocation does not depend on the cycle
@@ -196,33 +210,38 @@ module bg_miss_tracker
     // satp of the same ASID therefore ignores the hit and walks from its own root.
     assign satp_live[port] = satp[HART] == slot_satp_q[port];
 
-    assign lookup_hit[port] = slot_lookup[port] && rsp_valid &&
-        (rsp_port == PORT_INDEX_WIDTH'(port)) && epoch_current[port] && rsp_hit &&
-        satp_live[port];
-    assign lookup_miss[port] = slot_lookup[port] && rsp_valid &&
-        (rsp_port == PORT_INDEX_WIDTH'(port)) && epoch_current[port] &&
-        !(rsp_hit && satp_live[port]);
+    assign lookup_answer[port] = slot_lookup[port] && rsp_valid &&
+        (rsp_port == PORT_INDEX_WIDTH'(port)) && epoch_current[port];
+    assign lookup_hit[port] = lookup_answer[port] && rsp_hit && satp_live[port];
+    assign lookup_miss[port] = lookup_answer[port] && !(rsp_hit && satp_live[port]);
 
     // Walks with an equal key, compared from registers only
     for (genvar walker = 0; walker < NUM_WALKERS; walker++) begin : g_key
-      assign key_match[port][walker] = walk_active_q[walker] &&
+      assign key_equal[port][walker] =
           (walk_vpn_q[walker] == slot_vaddr_q[port][VADDR_WIDTH-1:PAGE_OFFSET_WIDTH]) &&
           (walk_satp_q[walker] == slot_satp_q[port]);
+      assign key_match[port][walker] = key_equal[port][walker] && walk_active_q[walker];
+      assign key_result[port][walker] = key_equal[port][walker] && result_ready[walker];
     end
 
-    // A walk that ends in this cycle fans out at this edge, so it is not joined.
+    // A walk that ends in this cycle fans out at this edge, so it is not joined. Its result is
+    // taken directly instead.
     always_comb begin
-      match_walker[port] = '0;
+      match_walker[port]  = '0;
+      result_walker[port] = '0;
       for (int walker = NUM_WALKERS - 1; walker >= 0; walker--) begin
         if (key_match[port][walker] && !walk_done[walker]) begin
           match_walker[port] = walker_index_t'(walker);
         end
+        if (key_result[port][walker]) begin
+          result_walker[port] = walker_index_t'(walker);
+        end
       end
     end
 
-    assign match_any[port]  = |key_match[port];
-    assign match_live[port] = |(key_match[port] & ~walk_done);
-    assign match_done[port] = |(key_match[port] & walk_done);
+    assign match_live[port]   = |(key_match[port] & ~walk_done);
+    assign match_result[port] = |key_result[port];
+    assign match_any[port]    = match_live[port] || match_result[port];
 
     // Slots queued ahead of this one, all of them for a slot not yet queued
     always_comb begin
@@ -238,11 +257,16 @@ module bg_miss_tracker
     assign start_allowed[port] = !fence_running && !match_any[port] &&
         (older_count[port] < free_count);
 
-    assign join_now[port] = !accept_any && match_live[port] &&
+    // A result with the slot's key is taken even on a hit, which keeps the shared-TLB compare
+    // out of the fill select.
+    assign take_ready[port] = match_result[port] && (lookup_answer[port] || slot_waiting[port]);
+    assign take_now[port] = !accept_any && take_ready[port];
+    assign join_now[port] = !accept_any && !match_result[port] && match_live[port] &&
         (lookup_miss[port] || slot_waiting[port]);
     assign start_now[port] = !accept_any && lookup_miss[port] && start_allowed[port];
-    // Read only in SLOT_WAIT, where the fence acceptance is tested first
-    assign retry_now[port] = !match_live[port] && (match_done[port] || start_allowed[port]);
+    // Read only in SLOT_WAIT, where the fence acceptance and a result are tested first. A
+    // retry only follows a free walker kept for this slot, so the next lookup never waits.
+    assign retry_now[port] = !match_any[port] && start_allowed[port];
     assign wait_now[port] = !accept_any && lookup_miss[port] && !match_any[port] &&
         !start_allowed[port];
 
@@ -284,7 +308,7 @@ module bg_miss_tracker
           end
 
           SLOT_WAIT: begin
-            if (accept_any || retry_now[port]) begin
+            if (accept_any || take_now[port] || retry_now[port]) begin
               slot_state_q[port] <= SLOT_IDLE;
             end else if (join_now[port]) begin
               slot_state_q[port]  <= SLOT_WALK;
@@ -385,27 +409,28 @@ module bg_miss_tracker
   end
 
   // INSTALL GATING
-  always_comb begin
-    install_harts = '0;
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      if (slot_attached[port] && satp_live[port]) begin
-        install_harts[slot_walker_q[port]][slot_hart[port]] = 1'b1;
-      end
+  // A walk caches for every hart that runs under its satp when the leaf arrives, whether or not
+  // that hart has a request attached.
+  for (genvar walker = 0; walker < NUM_WALKERS; walker++) begin : g_install_harts
+    for (genvar hart = 0; hart < NUM_HARTS; hart++) begin : g_hart
+      assign install_harts[walker][hart] = satp[hart] == walk_satp_q[walker];
     end
   end
 
   // RESULTS
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_result
-    leaf_t  leaf;
-    fault_e walk_result;
-    logic   from_walk;
+    leaf_t         leaf;
+    fault_e        walk_result;
+    logic          from_walk;
+    walker_index_t source_walker;
 
-    assign from_walk = slot_attached[port];
-    assign leaf = from_walk ? walk_leaf[slot_walker_q[port]] : lookup.rsp_leaf;
-    assign walk_result = walk_fault[slot_walker_q[port]];
+    assign from_walk = slot_attached[port] || take_ready[port];
+    assign source_walker = slot_attached[port] ? slot_walker_q[port] : result_walker[port];
+    assign leaf = from_walk ? walk_leaf[source_walker] : lookup.rsp_leaf;
+    assign walk_result = walk_fault[source_walker];
 
     assign fill_valid[port] = !accept_any && epoch_current[port] &&
-        (lookup_hit[port] || walk_finished[port]);
+        (lookup_hit[port] || walk_finished[port] || take_now[port]);
     assign fill_paddr[port] = leaf_paddr(leaf, slot_vaddr_q[port]);
     assign fill_fault[port] = (from_walk && (walk_result != FAULT_NONE)) ? walk_result : perm_check(
         leaf.perm, slot_access_q[port], slot_priv_q[port], slot_sum_q[port], slot_mxr_q[port]

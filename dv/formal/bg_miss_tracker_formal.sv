@@ -40,7 +40,7 @@ module bg_miss_tracker_formal
   typedef enum logic [1:0] {
     WALKER_IDLE  = 2'd0,
     WALKER_WALK  = 2'd1,
-    WALKER_TAIL  = 2'd2,  // leaf delivered, install outstanding
+    WALKER_TAIL  = 2'd2,  // leaf held until its shared-TLB write
     WALKER_STALE = 2'd3   // overtaken by a fence, read outstanding
   } walker_phase_e;
 
@@ -127,14 +127,17 @@ module bg_miss_tracker_formal
 
   // WALKERS
   // A walk delivers its leaf once unless a fence overtakes it. Afterwards the walker stays
-  // busy for a free number of cycles, for its install or its stale read.
+  // busy for a free number of cycles, holding its leaf for the shared-TLB write or finishing
+  // its stale read. A held leaf never carries a fault, as in the walker.
   for (genvar walker = 0; walker < NUM_WALKERS; walker++) begin : g_walker
     assign walker_start[walker] = walk_bus[walker].start;
     assign walk_bus[walker].busy = phase_q[walker] != WALKER_IDLE;
     assign walk_bus[walker].stale = phase_q[walker] == WALKER_STALE;
-    assign walk_bus[walker].done     = (phase_q[walker] == WALKER_WALK) && walk_end[walker] &&
+    assign walk_bus[walker].done = (phase_q[walker] == WALKER_WALK) && walk_end[walker] &&
         !accept_any;
-    assign walk_bus[walker].fault = fault_e'(walk_fault[walker]);
+    assign walk_bus[walker].held = phase_q[walker] == WALKER_TAIL;
+    assign walk_bus[walker].fault = walk_bus[walker].held ? FAULT_NONE :
+        fault_e'(walk_fault[walker]);
     assign walk_bus[walker].leaf = walk_leaf[walker];
 
     always_ff @(posedge clk) begin
@@ -223,6 +226,7 @@ module bg_miss_tracker_formal
     logic [NUM_PORTS-1:0] fresh;
     logic [NUM_PORTS-1:0] oldest;
     logic [NUM_PORTS-1:0] requesting;
+    logic [NUM_PORTS-1:0][1:0] lookups;
     logic walker_free;
     logic counted;  // a walker free and no fence running
     logic accept_q;
@@ -254,6 +258,7 @@ module bg_miss_tracker_formal
         attached[port]   = u_miss_tracker.slot_state_q[port] == 2'd3;
         fresh[port]      = pend_valid[port] && !queued[port] && !attached[port];
         requesting[port] = lookup_bus.req_valid[port];
+        lookups[port]    = u_miss_tracker.u_miss_tracker_checker.lookups_q[port];
       end
       for (int port = 0; port < NUM_PORTS; port++) begin
         ahead[port] = '0;
@@ -309,13 +314,6 @@ module bg_miss_tracker_formal
           end
         end
         if (running_q && (int'(fence_wait_q) >= FENCE_BOUND)) assume (fence_finish || accept_any);
-
-        // Left out: a lookup answered in the cycle a walk with an equal key ends sends the slot
-        // back to look up again, and such coincidences can repeat without limit here.
-        for (int port = 0; port < NUM_PORTS; port++) begin
-          assume (!(u_miss_tracker.lookup_miss[port] && u_miss_tracker.match_any[port] &&
-                    !u_miss_tracker.match_live[port]));
-        end
       end
     end
 
@@ -400,6 +398,18 @@ module bg_miss_tracker_formal
             assert (int'(queue_starts_q[port]) + int'(ahead[port]) <= NUM_PORTS - 1);
           end
           if (queued[port] && !oldest[port]) assert (round_free_q[port] == '0);
+
+          // A retry keeps the walker free for the second lookup, which never waits.
+          assert (lookups[port] <= 2'd2);
+          if (state == 2'd2) assert (lookups[port] == 2'd1);
+          if (lookups[port] == 2'd2) assert ((state == 2'd1) || (state == 2'd3));
+          if (((lookups[port] == 2'd1) && (state == 2'd0)) ||
+              ((lookups[port] == 2'd2) && (state == 2'd1))) begin
+            assert (oldest[port] && counted);
+          end
+          if ((lookups[port] == 2'd0) && (state != 2'd0)) begin
+            assert ((state == 2'd1) && accept_q);
+          end
           if (oldest[port]) begin
             if (state == 2'd2) assert (round_free_q[port] == '0);
             if (state == 2'd0) begin

@@ -8,7 +8,7 @@ module bg_top_formal
     parameter int unsigned WC_ENTRIES = 2,
     parameter int unsigned NUM_WALKERS = 1,
     parameter int unsigned MEMORY_LATENCY = 2,
-    parameter bit COVER_REPEAT = 1'b0
+    parameter bit COVER_TAKE = 1'b0
 ) (
     input logic                                       clk,
     input logic                                       rst_n,
@@ -307,23 +307,23 @@ module bg_top_formal
     end
   end
 
-  // REPEATED LOOKUP
-  // A lookup answered in the cycle a walk with an equal key ends sends the slot back to look up
-  // again. The cover shows one request of port 0 sent back three times.
-  if (COVER_REPEAT) begin : g_repeat
-    logic       repeat_lookup;
-    logic [1:0] repeats_q;
+  // TAKEN RESULTS
+  // A lookup that misses while a walk with an equal key ends, or while its leaf waits for the
+  // shared-TLB write, takes that walk's result. The covers show both for port 0.
+  if (COVER_TAKE) begin : g_take
+    logic take_at_end;
+    logic take_held;
 
-    assign repeat_lookup = u_top.u_miss_tracker.lookup_miss[0] &&
-        u_top.u_miss_tracker.match_any[0] && !u_top.u_miss_tracker.match_live[0];
-
-    always_ff @(posedge clk) begin
-      if (!rst_n || u_top.u_miss_tracker.fill_valid[0] || (|fence_accept)) repeats_q <= '0;
-      else if (repeat_lookup && (repeats_q != 2'd3)) repeats_q <= repeats_q + 1'b1;
-    end
+    assign take_at_end = u_top.u_miss_tracker.take_now[0] &&
+        u_top.u_miss_tracker.lookup_miss[0] && (|u_top.u_miss_tracker.walk_done);
+    assign take_held = u_top.u_miss_tracker.take_now[0] &&
+        u_top.u_miss_tracker.lookup_miss[0] && (|u_top.u_miss_tracker.walk_held);
 
     always_comb begin
-      if (rst_n) cover (repeat_lookup && (repeats_q == 2'd2));
+      if (rst_n) begin
+        cover (take_at_end);
+        cover (take_held);
+      end
     end
   end
 

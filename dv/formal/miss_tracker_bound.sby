@@ -6,7 +6,7 @@ depth 3
 smtbmc yices
 
 [script]
-read_slang -D FORMAL --top bg_miss_tracker_formal -G NUM_WALKERS=1 -G CHECK_BOUNDS=1 -G GRANT_BOUND=10 -G WALK_BOUND=12 -G RELEASE_BOUND=15 -G FENCE_BOUND=18 -G FRESH_BOUND=12 -G QUEUE_STARTS=3 -G FREE_TOTAL=51 bg_pkg.sv bg_slot_if.sv bg_lookup_if.sv bg_wc_probe_if.sv bg_walk_if.sv bg_inval_if.sv bg_miss_tracker.sv bg_miss_tracker_checker.sv bg_miss_tracker_bind.sv bg_miss_tracker_formal.sv
+read_slang -D FORMAL --top bg_miss_tracker_formal -G NUM_WALKERS=1 -G CHECK_BOUNDS=1 -G GRANT_BOUND=10 -G WALK_BOUND=8 -G RELEASE_BOUND=14 -G FENCE_BOUND=18 -G FRESH_BOUND=12 -G QUEUE_STARTS=3 -G FREE_TOTAL=51 bg_pkg.sv bg_slot_if.sv bg_lookup_if.sv bg_wc_probe_if.sv bg_walk_if.sv bg_inval_if.sv bg_miss_tracker.sv bg_miss_tracker_checker.sv bg_miss_tracker_bind.sv bg_miss_tracker_formal.sv
 prep -top bg_miss_tracker_formal
 
 [files]

@@ -6,7 +6,7 @@ depth 3
 smtbmc yices
 
 [script]
-read_slang -D FORMAL --top bg_port_formal -G CHECK_BOUNDS=1 -G FILL_BOUND=212 -G READY_BOUND=0 -G RESPONSE_BOUND=640 -G UTLB_ENTRIES=4 bg_pkg.sv bg_slot_if.sv bg_inval_if.sv bg_plru_logic.sv bg_utlb.sv bg_port.sv bg_port_checker.sv bg_utlb_checker.sv bg_port_bind.sv bg_port_formal.sv
+read_slang -D FORMAL --top bg_port_formal -G CHECK_BOUNDS=1 -G FILL_BOUND=188 -G READY_BOUND=0 -G RESPONSE_BOUND=568 -G UTLB_ENTRIES=4 bg_pkg.sv bg_slot_if.sv bg_inval_if.sv bg_plru_logic.sv bg_utlb.sv bg_port.sv bg_port_checker.sv bg_utlb_checker.sv bg_port_bind.sv bg_port_formal.sv
 prep -top bg_port_formal
 chformal -assert -assert2assume t:$check a:src=*_checker.sv* %i
 

@@ -5,7 +5,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D FORMAL --top bg_walk_formal -G NUM_WALKERS=1 -G CHECK_BOUNDS=1 -G ADDRESS_BOUND=0 -G MEMORY_LATENCY=2 -G INSTALL_BOUND=14 -G WALK_BOUND=12 -G RELEASE_BOUND=15 bg_pkg.sv bg_wc_probe_if.sv bg_walk_if.sv bg_install_if.sv bg_inval_if.sv bg_axi_rd_if.sv bg_clock_gate_formal.sv bg_plru_logic.sv bg_walk_cache.sv bg_ptw.sv bg_axi_rd.sv bg_walk_cache_checker.sv bg_walk_cache_bind.sv bg_ptw_checker.sv bg_ptw_bind.sv bg_axi_rd_checker.sv bg_axi_rd_bind.sv bg_walk_formal.sv
+read_slang -D FORMAL --top bg_walk_formal -G NUM_WALKERS=1 -G CHECK_BOUNDS=1 -G ADDRESS_BOUND=0 -G MEMORY_LATENCY=2 -G INSTALL_BOUND=14 -G WALK_BOUND=8 -G RELEASE_BOUND=14 bg_pkg.sv bg_wc_probe_if.sv bg_walk_if.sv bg_install_if.sv bg_inval_if.sv bg_axi_rd_if.sv bg_clock_gate_formal.sv bg_plru_logic.sv bg_walk_cache.sv bg_ptw.sv bg_axi_rd.sv bg_walk_cache_checker.sv bg_walk_cache_bind.sv bg_ptw_checker.sv bg_ptw_bind.sv bg_axi_rd_checker.sv bg_axi_rd_bind.sv bg_walk_formal.sv
 prep -top bg_walk_formal
 chformal -assert -remove t:$check a:src=*bg_walk_cache_checker.sv* %i
 

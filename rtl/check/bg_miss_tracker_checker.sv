@@ -5,37 +5,89 @@ module bg_miss_tracker_checker
     parameter int unsigned NUM_WALKERS = 2,
     localparam int unsigned WALKER_INDEX_WIDTH = (NUM_WALKERS > 1) ? $clog2(NUM_WALKERS) : 1
 ) (
-    input logic                                                  clk,
-    input logic                                                  rst_n,
-    input logic [         NUM_PORTS-1:0]                         pend_valid,
-    input logic [         NUM_PORTS-1:0]                         lookup_request,
-    input logic [         NUM_PORTS-1:0]                         lookup_grant,
-    input logic                                                  rsp_valid,
-    input logic [  PORT_INDEX_WIDTH-1:0]                         rsp_port,
-    input logic [         NUM_PORTS-1:0]                         slot_lookup,
-    input logic [         NUM_PORTS-1:0]                         slot_attached,
-    input logic [         NUM_PORTS-1:0][WALKER_INDEX_WIDTH-1:0] slot_walker,
-    input logic [         NUM_PORTS-1:0][       EPOCH_WIDTH-1:0] slot_epoch,
-    input logic [         NUM_PORTS-1:0]                         join_now,
-    input logic [         NUM_PORTS-1:0]                         start_now,
-    input logic [       NUM_WALKERS-1:0]                         walk_active,
-    input logic [WALKER_INDEX_WIDTH-1:0]                         first_free,
-    input logic [         NUM_PORTS-1:0][WALKER_INDEX_WIDTH-1:0] match_walker,
-    input logic [         NUM_PORTS-1:0]                         fill_valid,
-    input logic [         NUM_PORTS-1:0]                         refill_valid,
-    input logic [       NUM_WALKERS-1:0]                         walk_start,
-    input logic [       NUM_WALKERS-1:0]                         walk_busy,
-    input logic [       NUM_WALKERS-1:0]                         walk_done,
-    input logic [         NUM_HARTS-1:0]                         fence_accept,
-    input logic                                                  fence_running,
-    input logic [       EPOCH_WIDTH-1:0]                         current_epoch
+    input logic                                                   clk,
+    input logic                                                   rst_n,
+    input logic  [         NUM_PORTS-1:0]                         pend_valid,
+    input logic  [         NUM_PORTS-1:0]                         lookup_request,
+    input logic  [         NUM_PORTS-1:0]                         lookup_grant,
+    input logic                                                   rsp_valid,
+    input logic  [  PORT_INDEX_WIDTH-1:0]                         rsp_port,
+    input logic  [         NUM_PORTS-1:0]                         slot_lookup,
+    input logic  [         NUM_PORTS-1:0]                         slot_attached,
+    input logic  [         NUM_PORTS-1:0][WALKER_INDEX_WIDTH-1:0] slot_walker,
+    input logic  [         NUM_PORTS-1:0][       EPOCH_WIDTH-1:0] slot_epoch,
+    input logic  [         NUM_PORTS-1:0]                         join_now,
+    input logic  [         NUM_PORTS-1:0]                         take_now,
+    input logic  [         NUM_PORTS-1:0]                         start_now,
+    input logic  [         NUM_PORTS-1:0][WALKER_INDEX_WIDTH-1:0] result_walker,
+    input logic  [       NUM_WALKERS-1:0]                         walk_active,
+    input logic  [WALKER_INDEX_WIDTH-1:0]                         first_free,
+    input logic  [         NUM_PORTS-1:0][WALKER_INDEX_WIDTH-1:0] match_walker,
+    input logic  [         NUM_PORTS-1:0]                         fill_valid,
+    input logic  [         NUM_PORTS-1:0]                         refill_valid,
+    input logic  [       NUM_WALKERS-1:0]                         walk_start,
+    input logic  [       NUM_WALKERS-1:0]                         walk_busy,
+    input logic  [       NUM_WALKERS-1:0]                         walk_done,
+    input logic  [       NUM_WALKERS-1:0]                         walk_held,
+    input logic  [       NUM_WALKERS-1:0]                         result_ready,
+    input logic  [       NUM_WALKERS-1:0][         VPN_WIDTH-1:0] walk_vpn,
+    input satp_t                                                  walk_satp     [NUM_WALKERS],
+    input logic  [         VPN_WIDTH-1:0]                         probe_vpn,
+    input satp_t                                                  probe_satp,
+    input logic  [         NUM_HARTS-1:0]                         fence_accept,
+    input logic                                                   fence_running,
+    input logic  [       EPOCH_WIDTH-1:0]                         current_epoch
 );
 
-  logic                   accept_any;
-  logic [  NUM_PORTS-1:0] answered_q;  // filled since the last grant
-  logic [NUM_WALKERS-1:0] started_alone;
+  logic                        accept_any;
+  logic [  NUM_PORTS-1:0]      answered_q;  // filled since the last grant
+  logic [NUM_WALKERS-1:0]      started_alone;
+  logic [  NUM_PORTS-1:0][1:0] lookups_q;  // grants since the last fill or acceptance
+  logic [  NUM_PORTS-1:0]      third_lookup;
+  logic                        start_duplicate;
+  logic [  NUM_PORTS-1:0]      take_unready;
 
   assign accept_any = |fence_accept;
+
+  // TWO LOOKUPS PER REQUEST
+  // A grant in an acceptance cycle still belongs to the interval that the acceptance closes.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lookups_q <= '0;
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (accept_any || fill_valid[port]) begin
+          lookups_q[port] <= '0;
+        end else if (lookup_grant[port] && (lookups_q[port] != 2'd3)) begin
+          lookups_q[port] <= lookups_q[port] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      third_lookup[port] = lookup_grant[port] && (lookups_q[port] >= 2'd2);
+    end
+  end
+
+  // NO SECOND WALK FOR ONE KEY
+  always_comb begin
+    start_duplicate = 1'b0;
+    for (int walker = 0; walker < NUM_WALKERS; walker++) begin
+      if ((|walk_start) && (walk_active[walker] || walk_held[walker]) &&
+          (walk_vpn[walker] == probe_vpn) && (walk_satp[walker] == probe_satp)) begin
+        start_duplicate = 1'b1;
+      end
+    end
+  end
+
+  // TAKEN RESULTS
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      take_unready[port] = take_now[port] && !result_ready[result_walker[port]];
+    end
+  end
 
   // ONE RESULT PER LOOKUP
   always_ff @(posedge clk) begin
@@ -102,6 +154,9 @@ module bg_miss_tracker_checker
       assert ((fill_valid & answered_q) == '0);
       assert (started_alone == '1);
       assert ((walk_active & ~walk_busy) == '0);
+      two_lookups : assert (third_lookup == '0);
+      assert (!start_duplicate);
+      assert (take_unready == '0);
       for (int port = 0; port < NUM_PORTS; port++) begin
         assert (!slot_attached[port] || walk_active[slot_walker[port]]);
         assert (!slot_attached[port] || walk_busy[slot_walker[port]]);
@@ -141,6 +196,9 @@ module bg_miss_tracker_checker
   a_start_attaches_one_slot :
   assert property (@(posedge clk) disable iff (!rst_n || ($time == 0)) started_alone == '1);
 
+  a_no_duplicate_walk :
+  assert property (@(posedge clk) disable iff (!rst_n || ($time == 0)) !start_duplicate);
+
   a_walk_record_busy :
   assert property (@(posedge clk) disable iff (!rst_n || ($time == 0)) (walk_active & ~walk_busy) == '0);
 
@@ -160,6 +218,9 @@ module bg_miss_tracker_checker
 
     a_one_lookup_in_flight :
     assert property (@(posedge clk) disable iff (!rst_n || ($time == 0)) lookup_grant[port] |-> !slot_lookup[port]);
+
+    a_two_lookups_per_request :
+    assert property (@(posedge clk) disable iff (!rst_n || ($time == 0)) !third_lookup[port]);
 
     a_grant_answered :
     assert property (@(posedge clk) disable iff (!rst_n || ($time == 0))
@@ -194,6 +255,9 @@ module bg_miss_tracker_checker
     a_fence_detaches :
     assert property (@(posedge clk) disable iff (!rst_n || ($time == 0))
         slot_attached[port] && accept_any |=> !slot_attached[port]);
+
+    a_take_ready_result :
+    assert property (@(posedge clk) disable iff (!rst_n || ($time == 0)) !take_unready[port]);
 
     // FILL
     a_no_fill_on_accept :

@@ -1,0 +1,35 @@
+// Binds the response-bound twins to the top level.
+bind bg_tlb_top bg_bound_checker #(
+    .NUM_WALKERS(NUM_WALKERS)
+) u_bound_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .req_valid     (req_valid),
+    .req_ready     (req_ready),
+    .rsp_valid     (rsp_valid),
+    .rsp_ready     (rsp_ready),
+    .m_axi_arvalid (m_axi_arvalid),
+    .m_axi_arready (m_axi_arready),
+    .m_axi_arid    (m_axi_arid),
+    .m_axi_rvalid  (m_axi_rvalid),
+    .m_axi_rid     (m_axi_rid),
+    .pend_valid    (u_miss_tracker.pend_valid),
+    .fill_valid    (u_miss_tracker.fill_valid),
+    .lookup_request(u_miss_tracker.lookup_request),
+    .lookup_grant  (u_miss_tracker.lookup_grant),
+    .slot_attached (u_miss_tracker.slot_attached),
+    .slot_walker   (u_miss_tracker.slot_walker_q),
+    .queued        (u_miss_tracker.queued_q),
+    .accept_any    (u_miss_tracker.accept_any),
+    .fence_running (u_miss_tracker.fence_running),
+    .walk_start    (u_miss_tracker.walk_start),
+    .walk_busy     (walker_busy),
+    .walk_stale    (walker_stale),
+    .walk_done     (u_miss_tracker.walk_done),
+    .ar_request    (u_axi_rd.request),
+    .ar_take       (u_axi_rd.take),
+    .install_valid (u_stlb.install_valid),
+    .install_ready (u_stlb.install_ready),
+    .grant_scan    (u_stlb.grant_scan),
+    .scan_request  (u_stlb.scan_request)
+);
