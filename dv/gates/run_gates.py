@@ -142,7 +142,7 @@ def run_cocotb(sizes, flat, work, testcase, jobs):
             hdl_toplevel_lang="verilog",
             testcase=[testcase],
             plusargs=bg_runner.PLUSARGS,
-            extra_env={"BG_BUILD": sizes},
+            extra_env={"BG_BUILD": sizes, "BG_PORTS_ONLY": "1"},
             build_dir=build_dir,
             test_dir=test_dir,
             results_xml=str(results),

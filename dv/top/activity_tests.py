@@ -8,7 +8,7 @@ from cocotb.triggers import RisingEdge
 
 from bg_model import sv39
 from bg_model.sv39 import FAULT_NONE
-from bg_top_tb import NUM_PORTS, BgTopEnv, current_build, metric, unpack
+from bg_top_tb import NUM_PORTS, BgTopEnv, current_build, find_net, metric, unpack
 from top_tests import BgTest
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "tests" / "cases"))
@@ -31,27 +31,17 @@ def wc_install(walker):
     return f"install_bus[{walker}].wc_valid"
 
 
-def find(root, path):
-    handle = root
-    for part in path.split("."):
-        name, _, index = part.partition("[")
-        handle = getattr(handle, name)
-        if index:
-            handle = handle[int(index.rstrip("]"))]
-    return handle
-
-
 # MONITOR
 class EnableMonitor:
     """Counts SRAM, walk-cache and walker activity, and watches the enables in idle phases."""
 
     def __init__(self, dut, num_walkers):
-        self.handles = {name: find(dut, name) for name in
+        self.handles = {name: find_net(dut, name) for name in
                         [SRAM_ENABLE, SRAM_WRITE, WC_PROBE, LOOKUP_GRANT]}
         self.walker_names = [walker_enable(w) for w in range(num_walkers)]
         self.install_names = [wc_install(w) for w in range(num_walkers)]
         for name in self.walker_names + self.install_names:
-            self.handles[name] = find(dut, name)
+            self.handles[name] = find_net(dut, name)
         self.idle_names = ([SRAM_ENABLE, SRAM_WRITE] + self.walker_names + [WC_PROBE] +
                            self.install_names + ["m_axi_arvalid"])
         self.counting = False
@@ -182,6 +172,7 @@ class ActivityTest(BgTest):
         self.regions = leaf_regions(settings, words, satps)
         env.satp = list(satps)
         latency = settings["memory_latency"]
+        env.count_misses()
         await env.start(words, None, (latency, latency), settings["seed"])
         monitor = EnableMonitor(env.dut, self.build.num_walkers)
         env.enables = monitor

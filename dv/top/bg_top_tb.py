@@ -1,7 +1,8 @@
 import os
 import random
-from collections import deque
-from dataclasses import dataclass
+from bisect import bisect_left, bisect_right
+from collections import Counter, deque
+from dataclasses import dataclass, field
 from typing import Callable, Dict, List, Optional
 
 import cocotb
@@ -30,6 +31,18 @@ AR_CACHE = 0b0010
 AR_PROT = 0b001
 
 CLOCK_NS = 10
+
+# Limits of the interface note's Misses subsection
+INSTALL_WAIT = 12           # cycles from a leaf's R beat to its shared-TLB write, at most
+LOOKUPS_PER_INTERVAL = 2    # between two fence acceptances
+LOOKUPS_PER_TRANSLATION = 6
+LOOKUPS_IN_ALL = 6          # for a request whose port held rsp_ready high
+
+# Internal nets, by hierarchical name under bg_tlb_top
+LOOKUP_GRANT = "lookup_bus.req_grant"
+LOOKUP_VPN = "lookup_bus.req_vpn"
+SRAM_WRITE = "u_stlb.u_sram.write_enable"
+VPN_WIDTH = 27
 
 
 @dataclass
@@ -187,6 +200,463 @@ class PageTableRam(AxiRamRead):
             beat.rresp = AxiResp.OKAY
             beat.rdata = self.read_qword(read.address) if read.data is None else read.data
         return beat
+
+
+# INTERNAL NETS
+def find_net(root, path):
+    handle = root
+    for part in path.split("."):
+        name, _, index = part.partition("[")
+        handle = getattr(handle, name)
+        if index:
+            handle = handle[int(index.rstrip("]"))]
+    return handle
+
+
+# MODEL FEED
+def feed_model(bench, seen, cycle):
+    """Hand the scoreboard each cycle's responses and live satp values, for the rules on
+    answers while a fence runs and on translations shared between harts."""
+    sb = bench.scoreboard
+    if bench.in_reset:
+        sb.shown.clear()
+        return
+    for port in range(NUM_PORTS):
+        sb.observe(port, cycle, seen["rsp_valid"][port], seen["rsp_paddr"][port],
+                   seen["rsp_fault"][port])
+    for hart in range(NUM_HARTS):
+        sb.note_satp(hart, cycle, bench.satp[hart])
+
+
+def share_slack(latency_high):
+    # A leaf read is cached at its R beat, up to the memory latency later, and a beat may
+    # wait a few cycles for an older one.
+    return latency_high + 4
+
+
+# MISS COUNTERS
+def walk_key(request) -> Optional[tuple]:
+    """(4 KiB VPN, captured satp) of a request the TLBs translate, None for a passthrough."""
+    if request.priv == sv39.PRIV_M or sv39.satp_mode(request.satp) != sv39.SATP_MODE_SV39:
+        return None
+    return (request.vaddr >> 12, request.satp)
+
+
+def pte_pointer(pte: int) -> bool:
+    """A PTE that a walk descends through when it is read above level 0."""
+    if not pte & sv39.PTE_V or pte & (sv39.PTE_R | sv39.PTE_W | sv39.PTE_X):
+        return False
+    reserved = (sv39.PTE_RESERVED_MASK | sv39.PTE_PBMT_MASK | sv39.PTE_N | sv39.PTE_D |
+                sv39.PTE_A | sv39.PTE_U)
+    return not pte & reserved
+
+
+def pte_outcome(pte: int, resp: int, level: int) -> str:
+    """What a walk does with a PTE read at a level: pointer, leaf, fault or error."""
+    if resp != AxiResp.OKAY:
+        return "error"
+    if pte_pointer(pte):
+        return "pointer" if level > 0 else "fault"
+    if not pte & sv39.PTE_V or (pte & sv39.PTE_W and not pte & sv39.PTE_R):
+        return "fault"
+    if pte & (sv39.PTE_RESERVED_MASK | sv39.PTE_PBMT_MASK):
+        return "fault"
+    if not pte & (sv39.PTE_R | sv39.PTE_X):
+        return "fault"
+    ppn = sv39.pte_ppn(pte)
+    if pte & sv39.PTE_N:
+        if level != 0 or ppn & 0xF != sv39.NAPOT_64K_LOW:
+            return "fault"
+    elif ppn & ((1 << (sv39.VPN_PART_BITS * level)) - 1):
+        return "fault"
+    if not pte & sv39.PTE_A:
+        return "fault"
+    return "leaf"
+
+
+class WalkRead:
+    __slots__ = ("address", "shown", "beat", "data", "resp")
+
+    def __init__(self, address, shown):
+        self.address = address
+        self.shown = shown          # first cycle with ARVALID
+        self.beat = None            # cycle of the R beat
+        self.data = 0
+        self.resp = 0
+
+
+@dataclass
+class Walk:
+    arid: int
+    shown: int                      # first ARVALID of the walk
+    candidates: List[tuple]         # (key, request) outstanding when it started
+    tail: bool = False
+    reads: List[WalkRead] = field(default_factory=list)
+    end: Optional[int] = None       # cycle of the last R beat
+    keys: Dict[tuple, str] = field(default_factory=dict)    # key to outcome
+
+    @property
+    def start(self) -> int:
+        # The lookup that missed registers the first AR, so the walk started one cycle earlier
+        # at the latest. A later AR only moves this estimate later.
+        return self.shown - 1
+
+
+class MissCounters:
+    """Walks per page and satp from the AXI port, and shared-TLB lookups per request.
+
+    The reads of one ARID form a walk. A read continues the open walk of its ID when the last
+    beat was a pointer to the table it falls in, unless a fence was accepted after the walk
+    started, which makes the walk stale. Such a read opens a new walk that is marked as a
+    possible tail of the stale one and is left out of every conflict.
+
+    A walk is attributed to each key of a request outstanding at its start whose walk reads
+    the same PTE addresses, with the first table taken from any value the PTEs above it held
+    since reset (the walk cache may hold an old one). Keys can tie, for example two 4 KiB
+    pages of one gigapage or two ASIDs on one root. Only a walk with a single key is taken as
+    the earlier walk of a conflict, and a walk with several keys fails only when every one of
+    its keys conflicts.
+
+    Lookups are counted per request in three ways: since the last fence acceptance, since the
+    translation began, and in all. A translation begins at the transfer and again when a
+    presented response is withdrawn. A request behind a presented head is hidden from the
+    port, and it may be translated there and sent back by a fence. Each acceptance in that
+    state therefore also begins a new translation for it, which leaves only the interval limit
+    on such a request. The limit in all applies to a request whose port held rsp_ready high
+    from its transfer to its response.
+    """
+
+    def __init__(self, env):
+        dut = env.dut
+        self.env = env
+        self.grant = find_net(dut, LOOKUP_GRANT)
+        self.vpn = find_net(dut, LOOKUP_VPN)
+        self.sram_write = find_net(dut, SRAM_WRITE)
+        self.boundaries: List[int] = []     # fence acceptances and reset cycles
+        self.satp_log = [([], []) for _ in range(NUM_HARTS)]   # cycles, values
+        self.writes: List[int] = []
+        self.open: Dict[int, Walk] = {}
+        self.shown = None
+        self.walks: List[Walk] = []
+        self.requests: List[Request] = []
+        self.held: List[Optional[tuple]] = [None] * NUM_PORTS   # untaken head and payload
+        self.ready_low: List[List[int]] = [[] for _ in range(NUM_PORTS)]
+        self.withdrawals = 0
+        self.hidden_restarts = 0
+
+    # SAMPLING
+    def sample(self, env, seen, cycle):
+        for hart in range(NUM_HARTS):
+            cycles, values = self.satp_log[hart]
+            if not values or values[-1] != env.satp[hart]:
+                cycles.append(cycle)
+                values.append(env.satp[hart])
+        if env.in_reset:
+            if not self.boundaries or self.boundaries[-1] != cycle:
+                self.boundaries.append(cycle)
+            for arid in list(self.open):
+                self.close(arid)
+            self.shown = None
+            self.held = [None] * NUM_PORTS
+            return
+
+        # Withdrawn responses
+        for port in range(NUM_PORTS):
+            self.watch_response(port, seen, cycle)
+
+        # Lookups
+        grants = unpack(int(self.grant.value), NUM_PORTS, 1)
+        if any(grants):
+            vpns = unpack(int(self.vpn.value), NUM_PORTS, VPN_WIDTH)
+            for port in range(NUM_PORTS):
+                if grants[port]:
+                    self.lookup(port, vpns[port], seen, cycle)
+        if any(env.driven["fence_valid"][hart] and seen["fence_ready"][hart]
+               for hart in range(NUM_HARTS)):
+            self.boundaries.append(cycle)
+            self.acceptance(seen, cycle)
+        if int(self.sram_write.value):
+            self.writes.append(cycle)
+
+        # Walks
+        if seen["arvalid"]:
+            shown = (seen["arid"], seen["araddr"])
+            if shown != self.shown:
+                self.read_shown(*shown, cycle)
+            self.shown = None if seen["arready"] else shown
+        else:
+            self.shown = None
+        if seen["rvalid"] and seen["rready"]:
+            self.beat(seen["rid"], int(env.dut.m_axi_rdata.value), seen["rresp"], cycle)
+
+    def lookup(self, port, vpn, seen, cycle):
+        sb = self.env.scoreboard
+        queue = sb.queues[port]
+
+        # A port translates its requests in order, and a translated head is on the response
+        # port, so the grant belongs to the head unless the head's response is valid.
+        index = 1 if seen["rsp_valid"][port] else 0
+        if len(queue) <= index:
+            sb.error(f"port {port}: shared-TLB lookup granted in cycle {cycle} with no request "
+                     f"waiting for translation")
+            return
+        request = queue[index]
+        if request.vaddr >> 12 != vpn:
+            sb.error(f"port {port}: lookup of VPN {vpn:#x} granted in cycle {cycle}, but the "
+                     f"oldest untranslated request (accepted {request.accept}) has VPN "
+                     f"{request.vaddr >> 12:#x}")
+            return
+        if not hasattr(request, "lookup_cycles"):
+            request.lookup_cycles = []
+            request.interval_lookups = 0
+            request.translation_lookups = 0
+            request.translation_peak = 0
+            request.restarts = []
+            self.requests.append(request)
+        request.lookup_cycles.append(cycle)
+        request.interval_lookups += 1
+        request.translation_lookups += 1
+        request.translation_peak = max(request.translation_peak, request.translation_lookups)
+        if request.interval_lookups == LOOKUPS_PER_INTERVAL + 1:
+            sb.error(f"port {port}: request {request.vaddr:#x} accepted {request.accept} looked "
+                     f"up the shared TLB {request.interval_lookups} times without a fence "
+                     f"acceptance in between, in cycles {request.lookup_cycles}")
+        if request.translation_lookups == LOOKUPS_PER_TRANSLATION + 1:
+            sb.error(f"port {port}: request {request.vaddr:#x} accepted {request.accept} looked "
+                     f"up the shared TLB more than {LOOKUPS_PER_TRANSLATION} times for one "
+                     f"translation, in cycles {request.lookup_cycles}, translations begun "
+                     f"again in cycles {request.restarts}")
+
+    def watch_response(self, port, seen, cycle):
+        queue = self.env.scoreboard.queues[port]
+        head = queue[0] if queue else None
+        valid = seen["rsp_valid"][port]
+        fault = seen["rsp_fault"][port]
+        payload = (seen["rsp_paddr"][port] if fault == sv39.FAULT_NONE else None, fault)
+        held = self.held[port]
+        if held is not None and held[0] is head and (not valid or payload != held[1]):
+            self.withdrawals += 1
+            self.restart(head, cycle)
+        ready = self.env.ports[port].rsp_ready
+        if not ready:
+            self.ready_low[port].append(cycle)
+        self.held[port] = (head, payload) if valid and head is not None and not ready else None
+
+    def acceptance(self, seen, cycle):
+        for port, queue in enumerate(self.env.scoreboard.queues):
+            for index, request in enumerate(queue):
+                if not hasattr(request, "lookup_cycles"):
+                    continue
+                request.interval_lookups = 0
+                if index > 0 and seen["rsp_valid"][port]:
+                    self.hidden_restarts += 1
+                    self.restart(request, cycle)
+
+    @staticmethod
+    def restart(request, cycle):
+        if hasattr(request, "lookup_cycles"):
+            request.translation_lookups = 0
+            request.restarts.append(cycle)
+
+    def ready_held(self, request) -> bool:
+        delivered = getattr(request, "delivered", None)
+        if delivered is None:
+            return False
+        low = self.ready_low[request.port]
+        index = bisect_left(low, request.accept)
+        return index == len(low) or low[index] > delivered
+
+    def read_shown(self, arid, address, cycle):
+        tail = False
+        walk = self.open.get(arid)
+        if walk is not None:
+            last = walk.reads[-1]
+            follows = (last.beat is not None and last.resp == AxiResp.OKAY and
+                       pte_pointer(last.data) and
+                       address & ~0xFFF == sv39.pte_ppn(last.data) << 12)
+            if follows and not self.crossed(walk.start, cycle - 2):
+                walk.reads.append(WalkRead(address, cycle))
+                return
+            tail = follows
+            self.close(arid)
+        candidates = []
+        for queue in self.env.scoreboard.queues:
+            for request in queue:
+                key = walk_key(request)
+                if key is not None:
+                    candidates.append((key, request))
+        walk = Walk(arid=arid, shown=cycle, candidates=candidates, tail=tail)
+        walk.reads.append(WalkRead(address, cycle))
+        self.open[arid] = walk
+
+    def beat(self, rid, data, resp, cycle):
+        walk = self.open.get(rid)
+        if walk is None or walk.reads[-1].beat is not None:
+            return
+        read = walk.reads[-1]
+        read.beat = cycle
+        read.data = data
+        read.resp = resp
+        if resp != AxiResp.OKAY or not pte_pointer(data):
+            self.close(rid)
+
+    def close(self, arid):
+        walk = self.open.pop(arid)
+        beats = [read.beat for read in walk.reads if read.beat is not None]
+        walk.end = beats[-1] if beats else self.env.cycle
+        for key, request in walk.candidates:
+            if key not in walk.keys:
+                outcome = self.follow(walk, request)
+                if outcome is not None:
+                    walk.keys[key] = outcome
+        self.walks.append(walk)
+
+    # ATTRIBUTION
+    def tables(self, satp, vaddr, level, cycle):
+        """Every table a walk of vaddr may read at a level, from PTE values since reset."""
+        found = {sv39.satp_ppn(satp) << 12}
+        for above in range(sv39.LEVELS - 1, level, -1):
+            below = set()
+            for table in found:
+                address = table + sv39.vpn_part(vaddr, above) * sv39.PTE_BYTES
+                for _first, _last, value in self.env.scoreboard.segments(address, cycle):
+                    if pte_pointer(value):
+                        below.add(sv39.pte_ppn(value) << 12)
+            found = below
+        return found
+
+    def follow(self, walk, request) -> Optional[str]:
+        reads = walk.reads
+        for level in range(sv39.LEVELS - 1, -1, -1):
+            if len(reads) > level + 1:
+                continue
+            if any(read.address & 0xFFF != sv39.vpn_part(request.vaddr, level - index) * 8
+                   for index, read in enumerate(reads)):
+                continue
+            if reads[0].address & ~0xFFF not in self.tables(request.satp, request.vaddr, level,
+                                                            walk.shown):
+                continue
+            last = reads[-1]
+            if last.beat is None:
+                return "cut"
+            return pte_outcome(last.data, last.resp, level - len(reads) + 1)
+        return None
+
+    # HISTORY
+    def crossed(self, first, last) -> bool:
+        """A fence acceptance or reset cycle lies in [first, last]."""
+        index = bisect_left(self.boundaries, first)
+        return index < len(self.boundaries) and self.boundaries[index] <= last
+
+    def satp_at(self, hart, cycle):
+        cycles, values = self.satp_log[hart]
+        index = bisect_right(cycles, cycle)
+        return values[index - 1] if index else None
+
+    def satp_held(self, hart, satp, first, last) -> bool:
+        cycles, values = self.satp_log[hart]
+        if self.satp_at(hart, first) != satp:
+            return False
+        index = bisect_right(cycles, first)
+        return all(value == satp for cycle, value in zip(cycles[index:], values[index:])
+                   if cycle <= last)
+
+    def first_write(self, cycle):
+        index = bisect_left(self.writes, cycle)
+        return self.writes[index] if index < len(self.writes) else None
+
+    def cached(self, walk, key) -> bool:
+        """The walk ended with a leaf that is cached for some hart."""
+        if walk.keys.get(key) != "leaf" or self.crossed(walk.start, walk.end):
+            return False
+        return any(self.satp_at(hart, walk.end) == key[1] for hart in range(NUM_HARTS))
+
+    def excused(self, later, earlier, key) -> bool:
+        """A request of the key may miss the written leaf: its hart was not under the key's
+        satp at the leaf's R beat, or has changed satp since the request's transfer."""
+        for candidate, request in later.candidates:
+            if candidate != key:
+                continue
+            hart = request.port // 2
+            if self.satp_at(hart, earlier.end) != key[1] or \
+                    not self.satp_held(hart, key[1], request.accept, later.start):
+                return True
+        return False
+
+    def conflict(self, later, key, earlier_walks) -> Optional[str]:
+        for earlier in earlier_walks:
+            if earlier.shown >= later.shown or self.crossed(earlier.start, later.start):
+                continue
+            where = (f"walk of VPN {key[0]:#x} satp {key[1]:#x} on ARID {later.arid} from "
+                     f"cycle {later.shown}, while the walk on ARID {earlier.arid} from cycle "
+                     f"{earlier.shown}")
+            if later.start < earlier.end:
+                return f"{where} was in flight (last R beat {earlier.end})"
+            if not self.cached(earlier, key):
+                continue
+            limit = earlier.end + INSTALL_WAIT
+            write = self.first_write(earlier.end)
+            if write is not None and self.excused(later, earlier, key):
+                limit = min(limit, write)
+            if later.start <= limit:
+                return (f"{where} had ended with a cached leaf in cycle {earlier.end} that was "
+                        f"not yet written (started {later.start - earlier.end} cycles after it)")
+        return None
+
+    # RESULTS
+    def walks_of(self, key, since=0) -> List[Walk]:
+        return [walk for walk in self.walks if key in walk.keys and walk.shown >= since]
+
+    def finish(self):
+        sb = self.env.scoreboard
+        for arid in list(self.open):
+            self.close(arid)
+        single: Dict[tuple, List[Walk]] = {}
+        for walk in self.walks:
+            if len(walk.keys) == 1 and not walk.tail:
+                single.setdefault(next(iter(walk.keys)), []).append(walk)
+
+        repeated = 0
+        unattributed = [walk for walk in self.walks if not walk.keys]
+        for walk in unattributed[:5]:
+            sb.error(f"walk on ARID {walk.arid} from cycle {walk.shown} reads "
+                     f"{[hex(read.address) for read in walk.reads]}, which no walk of an "
+                     f"outstanding request reads")
+        for walk in self.walks:
+            if walk.tail or not walk.keys:
+                continue
+            reasons = [self.conflict(walk, key, single.get(key, ())) for key in walk.keys]
+            if all(reasons):
+                repeated += 1
+                sb.error("second walk: " + "; ".join(reasons))
+
+        per_key = Counter(key for walk in self.walks for key in walk.keys if len(walk.keys) == 1)
+        metric("miss_walks", len(self.walks))
+        metric("miss_walk_keys", len(per_key))
+        metric("miss_walks_max_per_key", max(per_key.values()) if per_key else 0)
+        metric("miss_walks_ambiguous", sum(1 for walk in self.walks if len(walk.keys) > 1))
+        metric("miss_walks_stale_tail", sum(1 for walk in self.walks if walk.tail))
+        metric("miss_walks_unattributed", len(unattributed))
+        metric("miss_walks_repeated", repeated)
+        held = [request for request in self.requests if self.ready_held(request)]
+        for request in held:
+            if len(request.lookup_cycles) > LOOKUPS_IN_ALL:
+                sb.error(f"port {request.port}: request {request.vaddr:#x} accepted "
+                         f"{request.accept} and answered {request.delivered} with rsp_ready "
+                         f"high throughout looked up the shared TLB more than {LOOKUPS_IN_ALL} "
+                         f"times, in cycles {request.lookup_cycles}")
+
+        lookups = [len(request.lookup_cycles) for request in self.requests]
+        metric("miss_lookup_requests", len(lookups))
+        metric("miss_lookups_max", max(lookups) if lookups else 0)
+        metric("miss_lookups_two_or_more", sum(1 for count in lookups if count >= 2))
+        metric("miss_lookups_max_per_translation",
+               max((request.translation_peak for request in self.requests), default=0))
+        metric("miss_lookup_requests_ready_held", len(held))
+        metric("miss_lookups_max_ready_held",
+               max((len(request.lookup_cycles) for request in held), default=0))
+        metric("miss_withdrawn_responses", self.withdrawals)
+        metric("miss_hidden_restarts", self.hidden_restarts)
 
 
 # AGENTS
@@ -369,6 +839,8 @@ class BgTopEnv(uvm_env):
         self.cycle_hooks: List[Callable] = []
         self.qreq_n = 1
         self.trace = int(os.environ.get("BG_TRACE", "0"))
+        self.miss_counters: Optional[MissCounters] = None
+        self.monitors.append(feed_model)
 
     # SET-UP
     async def start(self, image_words=None, error_words=None, latency=(20, 20), seed=0,
@@ -380,6 +852,7 @@ class BgTopEnv(uvm_env):
         self.ram.set_latency(*latency)
         self.ram.set_order(out_of_order, r_gap)
         self.scoreboard.latency_bound = self.response_bound(latency[1])
+        self.scoreboard.share_slack = share_slack(latency[1])
         self.ram.load(self.history.base)
         self.ram.error_words = self.history.error_words
         self.apply_inputs(initial=True)
@@ -393,6 +866,13 @@ class BgTopEnv(uvm_env):
         cocotb.start_soon(self.cycle_loop())
         while self.in_reset:
             await RisingEdge(dut.clk)
+
+    def count_misses(self) -> MissCounters:
+        """Count walks per page and satp and lookups per request from this cycle on."""
+        if self.miss_counters is None:
+            self.miss_counters = MissCounters(self)
+            self.monitors.append(self.miss_counters.sample)
+        return self.miss_counters
 
     def response_bound(self, memory_latency: int) -> int:
         """Response bound of the interface specification for a memory latency."""
@@ -587,6 +1067,8 @@ class BgTopEnv(uvm_env):
     def finish(self, limit_reached: bool = False):
         """Final checks of a test; raises with every error found."""
         sb = self.scoreboard
+        if self.miss_counters is not None:
+            self.miss_counters.finish()
         sb.check_drained()
         self.logger.info(sb.summary())
         if sb.errors:

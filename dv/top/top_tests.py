@@ -140,6 +140,8 @@ class Traffic:
 
 # BASE TEST
 class BgTest(uvm_test):
+    counts_misses = False   # walks per page and satp, lookups per request
+
     def build_phase(self):
         self.env = BgTopEnv("env", self)
         self.settings = CASES.get(type(self).__name__, {})
@@ -157,6 +159,9 @@ class BgTest(uvm_test):
         raise NotImplementedError
 
     async def start(self, image, latency=20, seed=0, error_words=None):
+        # A netlist keeps only the ports, so the lookup counter has nothing to sample there.
+        if self.counts_misses and os.environ.get("BG_PORTS_ONLY", "0") != "1":
+            self.env.count_misses()
         await self.env.start(image.words, error_words, latency_range(latency), seed,
                              out_of_order=self.settings.get("out_of_order", False),
                              r_gap=self.settings.get("r_gap", 0.0))
@@ -200,6 +205,8 @@ class BgTest(uvm_test):
 @pyuvm.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 class PassthroughTest(BgTest):
     """Bare, other MODE values and M mode answer the next cycle with vaddr."""
+
+    counts_misses = True
 
     async def body(self):
         rng = random.Random(self.settings["seed"])
@@ -245,6 +252,8 @@ class PassthroughTest(BgTest):
 class FirstCycleAfterResetTest(BgTest):
     """A request and a fence in the first cycle after each reset are handled."""
 
+    counts_misses = True
+
     async def body(self):
         seed = self.settings["seed"]
         rng = random.Random(seed)
@@ -287,6 +296,8 @@ class FirstCycleAfterResetTest(BgTest):
 @pyuvm.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 class LatencyTest(BgTest):
     """Hit latencies, walk latency at the 20-cycle memory and hit throughput."""
+
+    counts_misses = True
 
     async def body(self):
         settings = self.settings
@@ -385,6 +396,8 @@ class LatencyTest(BgTest):
 class PteFaultTest(BgTest):
     """Every faulting PTE encoding, and every mapped page, for each access and privilege."""
 
+    counts_misses = True
+
     async def body(self):
         seed = self.settings["seed"]
         image = make_image(seed)
@@ -435,6 +448,8 @@ class PteFaultTest(BgTest):
 class SlverrTest(BgTest):
     """An AXI error on the PTE read of each level gives an access fault."""
 
+    counts_misses = True
+
     async def body(self):
         seed = self.settings["seed"]
         rng = random.Random(seed)
@@ -475,6 +490,8 @@ class SlverrTest(BgTest):
 @pyuvm.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 class SatpChangeTest(BgTest):
     """Hart 0 changes satp between a miss and its shared-TLB hit or walk end."""
+
+    counts_misses = True
 
     async def body(self):
         seed = self.settings["seed"]
@@ -535,6 +552,8 @@ class SatpChangeTest(BgTest):
 class LastBeatJoinTest(BgTest):
     """A second port misses the same page around the cycle the walk's leaf R arrives."""
 
+    counts_misses = True
+
     async def body(self):
         seed = self.settings["seed"]
         rng = random.Random(seed)
@@ -568,6 +587,8 @@ class LastBeatJoinTest(BgTest):
 class HartLocalAsidTest(BgTest):
     """Both harts use the same ASIDs for different address spaces."""
 
+    counts_misses = True
+
     async def body(self):
         seed = self.settings["seed"]
         rng = random.Random(seed)
@@ -591,6 +612,8 @@ class HartLocalAsidTest(BgTest):
 @pyuvm.test(timeout_time=TIMEOUT_MS * 4, timeout_unit="ms")
 class RandomTrafficTest(BgTest):
     """Random page tables and streams with backpressure on every port."""
+
+    counts_misses = True
 
     async def body(self):
         settings = self.settings
@@ -633,6 +656,8 @@ class RandomTrafficTest(BgTest):
 @pyuvm.test(timeout_time=TIMEOUT_MS * 2, timeout_unit="ms")
 class ResetMidTrafficTest(BgTest):
     """Reset with walks outstanding, then traffic again from the first cycle."""
+
+    counts_misses = True
 
     async def body(self):
         settings = self.settings
@@ -692,6 +717,8 @@ def fence_item(form, vaddr, asid, at):
 @pyuvm.test(timeout_time=TIMEOUT_MS * 3, timeout_unit="ms")
 class FenceRandomTest(BgTest):
     """PTE changes under traffic, each followed by a covering fence from either hart."""
+
+    counts_misses = True
 
     async def body(self):
         settings = self.settings
@@ -796,6 +823,8 @@ FORMS = ("global", "asid", "vaddr", "vaddr_asid")
 @pyuvm.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 class FenceDirectedTest(BgTest):
     """Fence latency per form and hart, both harts at once, and fences racing walks."""
+
+    counts_misses = True
 
     def last_fence(self, hart):
         completed = self.env.fences[hart].completed
@@ -910,6 +939,8 @@ class FenceDirectedTest(BgTest):
 @pyuvm.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 class RefillRaceTest(BgTest):
     """A covering fence accepted around the cycle a changed page refills a micro-TLB."""
+
+    counts_misses = True
 
     async def body(self):
         settings = self.settings
