@@ -14,6 +14,10 @@ FLOW_HOME ?=
 
 MODELS := $(basename $(notdir $(wildcard model/*.m)))
 PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
+# Whole-block runs and the two-walker rerun of the stlb job take most of the proof time, so they
+# run outside CI. Every invariant keeps a proof in the CI set.
+PROOFS_EXTRA := progress progress_two_walkers progress_repeat stlb_walkers
+PROOFS_CI := $(filter-out $(PROOFS_EXTRA),$(PROOFS))
 
 LINT_TARGETS := $(addprefix lint-,$(BUILDS))
 ELAB_TARGETS := $(addprefix elab-,$(BUILDS))
@@ -23,7 +27,8 @@ GATES_TARGETS := $(addprefix gates-,$(BUILDS))
 MODEL_TARGETS := $(addprefix model-,$(MODELS))
 FORMAL_TARGETS := $(addprefix formal-,$(PROOFS))
 
-.PHONY: all lint elab test coverage soak formal synth pnr model qemu mutants clean
+.PHONY: all lint elab test coverage soak formal formal-extra synth pnr model qemu mutants
+.PHONY: mutants-top clean
 .PHONY: $(LINT_TARGETS) $(ELAB_TARGETS) $(SYNTH_TARGETS) $(PNR_TARGETS) $(MODEL_TARGETS)
 .PHONY: $(FORMAL_TARGETS)
 .PHONY: gates $(GATES_TARGETS)
@@ -75,8 +80,10 @@ soak:
 
 # FORMAL
 # sby leaves a file named after the result in its work folder. Anything but PASS fails.
-formal: $(FORMAL_TARGETS)
-	@test -n "$(PROOFS)" || { echo "no proofs in dv/formal/"; exit 1; }
+formal: $(addprefix formal-,$(PROOFS_CI))
+	@test -n "$(PROOFS_CI)" || { echo "no proofs in dv/formal/"; exit 1; }
+
+formal-extra: $(addprefix formal-,$(PROOFS_EXTRA))
 
 $(FORMAL_TARGETS): formal-%:
 	mkdir -p $(BUILD_DIR)/formal
@@ -85,8 +92,12 @@ $(FORMAL_TARGETS): formal-%:
 	@test -f $(BUILD_DIR)/formal/$*/PASS || { echo "$*: no PASS"; exit 1; }
 	@grep -h 'summary:\|DONE' $(BUILD_DIR)/formal/$*.log | tail -n 4
 
+# Rows caught by a unit testbench run in CI. Rows that need a top-level test run outside it.
 mutants:
-	$(PYTHON) scripts/mutants.py run-all --jobs $(MUTANT_JOBS)
+	$(PYTHON) scripts/mutants.py run-all --scope unit --jobs $(MUTANT_JOBS)
+
+mutants-top:
+	$(PYTHON) scripts/mutants.py run-all --scope top --jobs $(MUTANT_JOBS)
 
 # PROTOCOL MODELS
 # A model that does not finish within five minutes counts as a failure.

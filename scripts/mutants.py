@@ -394,6 +394,11 @@ def run_rows(rows, timeout, jobs, keep, record):
     return killed == len(results) and equal == len(proved)
 
 
+def in_scope(row, scope):
+    top_level = row["test"].startswith("dv/top/")
+    return top_level if scope == "top" else not top_level
+
+
 def prove(row, jobs):
     """Apply a mutant to a copy and run its eqy proof against the unchanged RTL."""
     config = ROOT / "dv" / "mutants" / f"equiv_{row['id']}.eqy"
@@ -428,6 +433,10 @@ def main():
         command = commands.add_parser(name)
         if name == "run":
             command.add_argument("ids", nargs="+")
+        else:
+            # Rows caught by a unit testbench run in CI. Rows that need a top-level test run
+            # outside it, because they take most of the time on a two-core machine.
+            command.add_argument("--scope", choices=("unit", "top", "all"), default="all")
         command.add_argument("--timeout", type=int, default=1800)
         command.add_argument("--jobs", type=int, default=2)
         command.add_argument("--keep", action="store_true")
@@ -453,6 +462,8 @@ def main():
         if unknown:
             sys.exit(f"unknown mutant ids: {' '.join(sorted(unknown))}")
         rows = [row for row in rows if row["id"] in arguments.ids]
+    elif arguments.scope != "all":
+        rows = [row for row in rows if in_scope(row, arguments.scope)]
     if not run_rows(rows, arguments.timeout, arguments.jobs, arguments.keep, arguments.record):
         sys.exit(1)
 
