@@ -63,11 +63,13 @@ miss enters it pending, and the miss tracker translates the oldest pending entry
 port. A port whose newest entry is pending takes no new request.
 
 The micro-TLB is compared against the incoming address in the request cycle. Its entries are
-not ASID-tagged. It holds the satp it was filled under, and an entry hits only when the live
+not ASID-tagged. Replacement is tree PLRU, touched by every hit and every refill. A refill takes
+the first entry that overlaps it, else the lowest invalid entry, else the PLRU victim. It holds the satp it was filled under, and an entry hits only when the live
 satp equals that copy. When the live satp differs, the micro-TLBs of that hart drop every
 entry at the next edge and take the new satp. A refill is written only if the satp captured
-with the request equals the copy at the write edge, the translation is of the current epoch,
-and no fence is accepted in that cycle.
+with the request equals the copy, the live satp equals the copy in the write cycle (so a satp
+change at the same edge wins over the refill), the translation is of the current epoch, and no
+fence is accepted in that cycle.
 
 Shared TLB
 ----------
@@ -81,7 +83,10 @@ Every lookup is one SRAM read.
 One SRAM word holds a whole set. Per way it holds the tag, ASID, G, size, PPN, R, W, X, U, D
 and the hart mask (92 bits in the small build and 90 in the large one). Valid bits, tree PLRU
 bits and a per-set "holds a superpage" flag are flops. The SRAM has one port and no write
-mask, so an install reads the set, merges the new way and writes the word back.
+mask, so an install reads the set, merges the new way and writes the word back. The shared TLB
+keeps no copy of an install. The walker holds its leaf until the cycle of the write, which is
+also the install handshake's ready, so a leaf waiting for its write is still known to the miss
+tracker (see Miss tracker and walkers).
 
 The pipeline has two stages behind arbitration. In stage 0 one requester wins the SRAM and
 the set's valid bits are read. Lookups are served round-robin over the ports and go ahead of
@@ -94,20 +99,41 @@ walker, so the first AR leaves in cycle 3.
 Miss tracker and walkers
 ------------------------
 
-A slot first asks for a shared-TLB lookup. On a miss it joins an in-flight walk of the current
-epoch with an equal key (VPN, satp MODE, ASID and root PPN), or starts a walk on a free walker.
-A slot cannot join a walk in the cycle that walk receives its last R beat. A slot that can do
-neither looks the shared TLB up again. When a walk ends, every attached slot gets the leaf
-with its own permission check, its micro-TLB is offered a refill, and one shared-TLB install
-is requested.
+A slot first asks for a shared-TLB lookup. A shared-TLB entry only describes the live satp
+of the harts in its mask, so a slot whose hart has changed satp since the request was
+transferred treats a hit as a miss and makes no walk-cache probe. Its walk starts from the
+captured root, and it can still join or take a walk with an equal key. On a miss the slot
+compares its key (VPN, satp MODE,
+ASID and root PPN) with the record of each walker, from registers only. A record stays valid
+from the walk's start until the walk's leaf has been written into the shared TLB, or until a
+fence is accepted.
 
-A walk installs into the shared TLB and the walk cache only for the harts whose live satp
-still equals the satp captured with an attached request. A request replayed after a fence
-under an old satp therefore never leaves the old address space's page under a reused ASID.
+- A walk with an equal key that is still in flight is joined.
+- A walk with an equal key that ends in this cycle (its last R beat arrives), or whose leaf
+  waits for its shared-TLB write, gives its result to the slot at once. The walker holds that
+  leaf and stays busy until the write, so the record cannot be overwritten by a new walk.
+- Otherwise the slot starts a walk on a free walker, if no older waiting slot needs it and no
+  fence is running.
+- Otherwise the slot waits. It joins or takes a result as soon as one with its key appears,
+  and it looks the shared TLB up again only once a walker is kept for it.
+
+A waiting slot goes back to the lookup only when it is sure to start a walk, join one or take
+a result there, so a request makes at most two lookups between two fence acceptances. The
+same rules mean that no second walk of a key starts while a walk of that key is in flight or
+its leaf waits for its write, which matters most when both harts run one process. When a walk
+ends, every attached slot gets the leaf with its own permission check, its micro-TLB is
+offered a refill, and the walker holds one shared-TLB install.
+
+A walk installs into the shared TLB and the walk cache for every hart whose live satp equals
+the walk's satp, sampled in the cycle of the leaf's R beat for the shared TLB and in the cycle
+after a non-leaf PTE's R beat for the walk cache. A request replayed after a fence
+under an old satp therefore never leaves the old address space's page under a reused ASID,
+and two harts that run one process share each other's walks.
 
 A walker issues one single-beat read per level with ARID equal to its index. When both walkers
 want the AR channel in one cycle, the older walk goes first. R data is checked in the cycle it
-arrives and the next AR is registered at that edge. Walker registers sit behind
+arrives and the next AR is registered at that edge, unless a fence is accepted in that cycle,
+which stops the AR of a new walk or of the next level. Walker registers sit behind
 ``bg_clock_gate``.
 
 Ordering engine
@@ -116,7 +142,8 @@ Ordering engine
 When a fence is accepted, the two-bit epoch advances and every structure reacts in that cycle.
 
 - Every micro-TLB drops the covered entries, and no refill or install is written.
-- Every queued install into the shared TLB or walk cache is dropped.
+- Every install held by a walker for the shared TLB or walk cache is dropped, and no walk's
+  result is given to a slot any more.
 - Walks in flight become stale. A stale walk finishes its outstanding read and then answers
   and installs nothing.
 - Every translated queue entry that has not been taken goes back to pending, and every slot
@@ -124,14 +151,17 @@ When a fence is accepted, the two-bit epoch advances and every structure reacts 
 - No walk starts until the fence completes.
 - The shared TLB applies the fence. The global form clears every valid bit in one cycle. The
   ASID-only form scans every set, one per cycle, at top priority. The vaddr forms read the
-  vaddr's own set and every set flagged as holding a superpage. A lookup hit that a running
-  fence covers is treated as a miss. The walk cache clears in one cycle for the global and
+  vaddr's own set and every set flagged as holding a superpage. A vaddr scan step that has
+  waited one cycle behind lookups takes the next SRAM cycle, so a set costs at most two
+  cycles. A lookup hit that a running fence covers is treated as a miss. The walk cache clears in one cycle for the global and
   ASID-only forms.
 
 The fence completes once the shared TLB reports its invalidation finished and no stale walk
-is outstanding. Nothing waits for response ready. Each queue entry counts the fences that
-delayed it, and a fence is held while an entry with a count of two is still pending, so no
-request is delayed by more than two fences.
+is outstanding. Nothing waits for response ready. Each queue entry counts the acceptance
+cycles that sent it back, one per cycle even when both harts' fences are accepted in it. A
+fence is held while an entry with a count of two is still pending, so no request is sent back
+by more than two acceptances. A request transferred while a fence runs also waits for that
+fence to complete, which the response bound of the interface allows for.
 
 The protocol between fences, walks, installs and responses is model-checked. The models and
 their findings are described in Ordering and replay, under Model checking.

@@ -4,8 +4,11 @@ Design review
 The plan was reviewed before any design work by reviewers who had no part in it and read only
 the requirements and the plan. They worked concrete cases through it and reported the faults
 they could show. A second reading of the plan later added the cases marked S1 to S5, and a
-read-through of the translation-path RTL added the cases marked T1 to T4. Every row below
-held for the plan or the RTL as it stood, and the plan or the RTL was changed as stated.
+read-through of the translation-path RTL added the cases marked T1 to T4. The change that
+hands a walk's result to equal misses, holds each leaf in its walker until its shared-TLB
+write and gates the handshake outputs in reset was reviewed in the same way (M1 to M8), and
+the tests written for it found M9 and M10 in the interface note. Every row below held for the
+plan, the interface note or the RTL as it stood, and it was changed as stated.
 
 Top-level tests are the cocotb tests in ``dv/top``, run on both builds by ``make test``. Unit
 tests are in ``dv/unit``. The Murphi models are in ``model`` and run by ``make model``.
@@ -164,3 +167,74 @@ tests are in ``dv/unit``. The Murphi models are in ``model`` and run by ``make m
      - The interface gives the 70-cycle figure for requests that find a free walker or an
        equal walk.
      - ``LatencyTest``
+   * - M1
+     - The changed plan no longer said that a slot whose hart changed satp ignores shared-TLB
+       hits, so a request captured under (ASID 5, root A) would hit the entry walked under
+       (ASID 5, root B) after the hart moved there.
+     - serious
+     - The RTL already had the rule (T1). The plan states it again, for lookups and for the
+       walk-cache probe.
+     - ``RootChangeFenceTest``, ``StaleSatpReplayTest``
+   * - M2
+     - The changed plan gave the vaddr fence scan no share of the SRAM, so lookups in every
+       cycle would hold ``fence_done`` back without end.
+     - serious
+     - The RTL already had the one-cycle age limit of T2. The plan states it again.
+     - ``VaddrFenceTest``, ``FenceLatencyTest``
+   * - M3
+     - Both harts' fences accepted in one cycle, or a request transferred while a fence runs,
+       looked like a third fence on one request.
+     - minor
+     - The replay count counts acceptance cycles, and the interface counts acceptances the
+       same way. A fence running at transfer only delays the request, which the bound allows.
+     - lookup counters of ``FenceRandomTest`` and ``ReadyHeldFenceTest``,
+       ``miss_tracker_bound``, ``a_two_lookups_per_request``
+   * - M4
+     - Without the install buffer, the quiescence rule no longer named a leaf waiting for its
+       write, so the block could accept a Q-Channel request and write the SRAM afterwards.
+     - minor
+     - Walker busy covers a held leaf, and the interface names it in the quiescence rule.
+     - activity checker (no SRAM enable while stopped) in every Q-Channel test
+   * - M5
+     - The plan did not say that a fence accepted in the cycle of a non-leaf R beat stops the
+       next AR, which AXI would not let the block withdraw later.
+     - minor
+     - The RTL already stopped it. The plan states it.
+     - ``FenceDuringReadTest``, ``ptw`` proof
+   * - M6
+     - A refill and a satp change at one edge: the plan read the refill rule against the old
+       satp copy.
+     - minor
+     - The refill also needs the live satp to equal the copy in the write cycle, as the RTL
+       has it. The plan states it.
+     - ``SatpChangeTest``, ``SatpRaceTest``, micro-TLB checker
+   * - M7
+     - The plan and the interface note sampled the hart mask at different times (at the
+       install, at the leaf's R beat).
+     - minor
+     - Both say the leaf's R beat for the shared TLB and the cycle after a non-leaf R beat for
+       the walk cache, and a hart that changes satp gets nothing cached further.
+     - ``SharedProcessTest`` (satp taken before, in and after the leaf's R beat)
+   * - M8
+     - The interface note gave ``m_axi_rready`` as 1 in the AXI table although reset drives it
+       low, and promised never to answer from two cached translations of one page, which two
+       ports' micro-TLBs can do after a PTE change without a fence.
+     - minor
+     - Both lines were corrected. The multi-hit promise is stated per lookup.
+     - read-through, ``ResetHandshakeTest``
+   * - M9
+     - The note promised at most six lookups per request in all, but a translated response
+       that the hart holds can be withdrawn by a later fence, and the request then looks up
+       again.
+     - minor
+     - The note gives six lookups per translation, and six in all only with ``rsp_ready``
+       high.
+     - ``FenceRandomTest`` (seven lookups seen before the fix), ``ReadyHeldFenceTest``
+   * - M10
+     - The note said that a global fence and the other hart's pre-empted fence complete in one
+       cycle, but a fence that finished in the cycle before the global fence's acceptance is
+       done one cycle earlier.
+     - minor
+     - The note gives that boundary. The design was not changed.
+     - ``GlobalPreemptTest`` (global fence from two cycles before to two cycles after the
+       other fence would be done), ``ArreadyRandomTest``

@@ -33,22 +33,27 @@ There is one clock (``clk``, 333 MHz) and one synchronous active-low reset (``rs
 The reset is also the AXI ARESETn, so the AXI subordinate must be reset together with the
 block. A read issued before a reset must never return after it.
 
-From the first rising edge of ``clk`` with ``rst_n`` low until reset ends, every ready output
-(``req_ready``, ``fence_ready``) and every valid output (``rsp_valid``, ``fence_done``,
-``m_axi_arvalid``) is low, and ``qaccept_n`` and ``qdeny`` are low. In the first cycle of reset
-these outputs still hold their values from before it. The AXI subordinate takes the same
-synchronous reset at that edge, so it never sees the ARVALID of that cycle. Reset clears every
-queue, every valid bit, every satp copy and the fence epoch. A request or fence presented in
-the first cycle after reset is handled normally. It is accepted as soon as ``req_ready`` (or
-``fence_ready``) is high, which is at most five cycles after reset ends when ``qreq_n`` is
-high.
+Every ready output (``req_ready``, ``fence_ready``, ``m_axi_rready``) and every valid output
+(``rsp_valid``, ``fence_done``, ``m_axi_arvalid``) is low in every cycle in which ``rst_n`` is
+low, the first cycle of reset included. These outputs come from flops gated by ``rst_n``, so
+nothing is transferred on any port while the block is in reset, whatever the hart presents.
+A request or fence presented during reset is not transferred, and the block keeps no trace of
+it. ``qaccept_n`` and ``qdeny`` are low from the first rising edge of ``clk`` with ``rst_n``
+low until reset ends.
+
+Reset clears every queue, every valid bit, every satp copy and the fence epoch. Nothing that
+was transferred before a reset is answered after it, on any port. A request or fence
+presented in the first cycle after reset is handled normally. It is accepted as soon as
+``req_ready`` (or ``fence_ready``) is high, which is at most five cycles after reset ends when
+``qreq_n`` is high.
 
 Ports
 -----
 
 Per-port signals are packed vectors indexed by port. Port 0 is hart 0 fetch, port 1 hart 0
 data, port 2 hart 1 fetch and port 3 hart 1 data. Per-hart signals are indexed by hart.
-Every output is driven from a flop except ``qactive``.
+Every output is driven from a flop except ``qactive``, and the ready and valid outputs pass
+through an AND gate with ``rst_n`` after their flop (see Clock and reset).
 
 =================== ====== ========= ===================================================
 Signal              Width  Direction Meaning
@@ -178,22 +183,52 @@ Caching
 The block caches leaf translations and non-leaf PTEs. It may answer a request from a cached
 translation as long as no covering fence has completed since that translation's PTEs were
 read. A page-table change without a fence may therefore be seen late or not at all, exactly
-as the privileged specification allows. The block never answers from two different cached
-translations for one page at once.
+as the privileged specification allows. No lookup of any cached structure finds two matching
+entries for one page.
 
-ASIDs are local to a hart, as in the privileged specification. A cached translation is used
-only by the hart whose walk read it, unless the other hart's walk read an identical
-translation. The two harts may therefore use one ASID for different address spaces. A global
+ASIDs are local to a hart, as in the privileged specification. A walk runs under one satp
+(the satp captured with the request that started it), and it caches its leaf for exactly the
+harts whose live ``satp`` equals that satp in the cycle of the leaf's R beat. Each non-leaf PTE
+is cached for the harts whose live ``satp`` equals it in the cycle after that PTE's R beat. A cached translation
+is used only by the harts it was cached for, or by a hart whose own walk later read an
+identical translation. The two harts may therefore use one ASID for different address spaces,
+and two harts that run under one satp share every translation either of them walks. A global
 translation read by both harts' walks is identical whatever ASID each hart runs under. A walk
-caches no translation for a hart that changed satp while the walk was in flight, although it
-still answers that hart's requests. A walk shared by both harts still caches for the other
-hart when that hart's satp is unchanged, and non-leaf PTEs read before the change may be
-cached. A request whose hart has changed satp since the transfer is translated by a walk from
-its own root and uses no cached translation.
+caches nothing further for a hart once that hart has changed satp, although it still answers
+that hart's requests. A request whose hart has changed satp since the transfer uses no
+cached translation. It is translated by a walk under the satp captured with it, its own or
+one it shares (see Misses).
 
 A satp write on one hart takes effect for that hart's requests transferred from the next
 cycle on. It is not acknowledged and it orders nothing else. Software issues SFENCE.VMA after
 changing page tables or reusing an ASID, as the privileged specification requires.
+
+Misses
+~~~~~~
+
+A request that misses its micro-TLB looks up the shared TLB. If that misses too, it is
+translated by a walk. Requests with equal keys (the same 4 KiB virtual page and the same
+captured satp) share one walk. A request whose lookup misses while a walk with its key is in
+flight joins that walk. It also takes that walk's result directly, without a walk of its own,
+if its lookup misses in the cycle of the walk's last R beat or at any time after it until the
+walk's leaf is written into the shared TLB. The leaf is written at most 12 cycles after that
+R beat, unless a fence is accepted first, which drops it. So no walk of a page under a satp
+starts while a walk of that page under that satp is in flight, or has ended with a leaf that is
+cached for some hart and not yet written. A walk that ended in a fault, or that caches its leaf
+for no hart, leaves nothing, and the next miss on its key walks again.
+
+Each request looks up the shared TLB at most twice between two fence acceptances, where an
+acceptance is a cycle in which one or both harts' fences are accepted. A lookup granted in the
+cycle of an acceptance counts towards the interval that this acceptance ends. Before it is
+translated, a request is sent back by at most two acceptances (see Fences), so it makes at most
+six lookups for one translation. A translated response that the hart has not yet taken can be
+withdrawn by a later fence (see Responses), and the request is then translated again under the
+same limits. With ``rsp_ready`` high a translated response is never withdrawn, so a request
+makes at most six lookups in all. Lookups are not visible at the ports. They are counted at the lookup handshake of the shared
+TLB, which Verification names as an observation point. A second lookup happens only when the first missed and the request could
+neither join nor start a walk, because a fence was running or every walker was busy or kept
+for an older waiting request. The request then waits until it may start a walk and looks up
+once more.
 
 Latency
 ~~~~~~~
@@ -229,6 +264,15 @@ response
 =============================================== ================= =================
 
 On micro-TLB hits, with ``rsp_ready`` held high, every port takes one request per cycle.
+
+The shared TLB serves one lookup per cycle. When several ports miss their micro-TLBs in one
+cycle, their lookups are granted in round-robin order, starting at the first requesting port
+at or after the one that follows the port granted last (port 0 after reset). With four ports,
+shared-TLB hits are therefore answered in cycles 3, 4, 5 and 6, in port order rotated to that
+start. This holds while no fence is running and no walk's leaf waits for its shared-TLB write.
+A waiting leaf takes two SRAM cycles, ahead of lookups once it has waited 8 cycles, so with one
+or two waiting leaves the worst hit latency is 8 or 10 cycles. While a fence runs, its scan of
+the shared TLB also takes SRAM cycles (see Fences).
 
 Bound
 ~~~~~
@@ -273,9 +317,9 @@ requests transferred before the fence as well, because those are translated agai
 Responses). Faults are translations in this sense.
 
 ``fence_ready`` is low while the Q-Channel has closed the ports. It is also low while some
-request of any port has been delayed by two fences and is still not translated. Such a request
-is translated before the next fence is taken, so no request is delayed by more than two
-fences, which keeps the bound above.
+request of any port has been sent back by two acceptances (cycles in which one or both harts'
+fences are accepted) and is still not translated. Such a request is translated before the next
+fence is taken, so no request is sent back more than twice, which keeps the bound above.
 
 Fence latency is counted from the cycle the fence is presented with ``fence_ready`` high.
 
@@ -316,7 +360,7 @@ Signal             Width Direction Value
 ``m_axi_arcache``  4     out       0010 (normal, non-cacheable)
 ``m_axi_arprot``   3     out       001 (privileged, secure, data)
 ``m_axi_rvalid``   1     in        read data valid
-``m_axi_rready``   1     out       1
+``m_axi_rready``   1     out       1 (0 while ``rst_n`` is low)
 ``m_axi_rid``      1     in        ID of the read it answers
 ``m_axi_rdata``    64    in        PTE
 ``m_axi_rresp``    2     in        response (see below)
@@ -335,7 +379,8 @@ The block is the device side of an AMBA Q-Channel (AMBA Low Power Interface Spec
 cycles later.
 
 The block is quiescent when every port queue is empty, no walk or PTE read is in flight, no
-fence is running, and no request or fence is presented. When the synchronized ``qreq_n``
+walk's leaf waits for its shared-TLB write, no fence is running, and no request or fence is
+presented. When the synchronized ``qreq_n``
 falls, every request and fence port closes (ready low). One cycle later the block accepts
 (``qaccept_n`` low) if it is quiescent and denies (``qdeny`` high) otherwise. A walk in
 flight therefore always leads to a deny. After a deny the ports stay closed until the
@@ -362,10 +407,11 @@ Where requests meet
 Case                                            Outcome
 =============================================== ================================================
 several ports look up the shared TLB in one     The shared TLB serves one lookup per cycle,
-cycle                                           round-robin over the ports. The order between
-                                                ports is free.
+cycle                                           round-robin over the ports (see Latency).
 two ports miss the same page                    Their order is free. Identical misses under
-                                                equal satp share one walk.
+                                                equal satp share one walk (see Misses).
+a miss meets the end of a walk of its page      It takes that walk's result, and no second
+                                                walk starts (see Misses).
 two harts miss one page under different satp    They never share a walk. Each gets its own
                                                 hart's translation.
 hart changes satp while its miss is in flight   The request is answered under the satp
@@ -378,6 +424,16 @@ fence while a response waits for ready          The response may be withdrawn an
                                                 after the fence (see Responses).
 fence and request transferred in one cycle      The request is translated after the fence.
 both harts' fences in one cycle                 Both are accepted, and each gets its own done.
+global fence accepted in cycle ``a`` while the  The global fence pre-empts that fence. Its
+other hart's fence runs (any form, an           ``fence_done`` comes in the same cycle as the
+ASID-only scan for example)                     global fence's, unless it comes by cycle
+                                                ``a`` + 1 (it had already finished).
+request sent back by a fence                    It may be answered before that fence's
+                                                ``fence_done``, but only from a cached
+                                                translation the fence does not cover. A
+                                                request that needs a walk is answered after
+                                                ``fence_done``, because no walk starts while
+                                                a fence runs.
 fence while another fence is running            It is accepted unless held (see Fences), and
                                                 each completes on its own.
 request or fence while the Q-Channel is closing One may still be transferred in the first cycle

@@ -9,6 +9,17 @@ global or ASID-only fence orders every PTE on the path, and a vaddr fence orders
 only. The scoreboard also checks per-port order, exactly one response per request, a response
 bound ``B`` of the interface, fence completion and the reset values of the outputs.
 
+Every top-level test also reports each cycle's responses and live satp values to the model,
+which then applies two narrower rules. A request that a fence sent back and that is answered
+before that fence's ``fence_done`` must get a translation or a permission fault that the fence
+does not cover, made from a leaf read no later than the fence's transfer. A stale non-global
+leaf is legal for a hart only when that hart ran the walk's satp as the leaf was read, or a walk
+of its own under that satp read it. The scoreboard also judges every pair of a global fence and
+the other hart's fence running in the global fence's transfer cycle (any form, also when both
+are transferred in one cycle). The running fence must be done by one cycle after that transfer
+or in the global fence's done cycle, and a pre-empted fence still running at a reset or at the
+end of a test is an error.
+
 QEMU's riscv64 system emulator cross-checks the model. The project's own S-mode and U-mode
 programs run over page tables from the same generator, and every translation and fault cause
 is compared with the model. Svnapot cases are checked against the model alone, because QEMU
@@ -35,10 +46,12 @@ Testbenches
        each device output or within its cycle
      - reference model ``dv/model/bg_model``
    * - ``dv/unit/stlb``
-     - ``bg_stlb`` at 4 x 2, 32 x 4 and 128 x 4, compared every cycle
+     - ``bg_stlb`` at 4 x 2, 32 x 4 and 128 x 4, compared every cycle, with walkers that hold
+       each install on offer until it is written or a fence is accepted
      - cycle model of the shared TLB written from Bluegrass-TLB microarchitecture
    * - ``dv/unit/ptw``
-     - ``bg_ptw`` and ``bg_axi_rd`` with one and two walkers
+     - ``bg_ptw`` and ``bg_axi_rd`` with one and two walkers and a random ``stlb_ready``, with
+       the held leaf checked until its write or the fence acceptance
      - Sv39 walk model written from the privileged specification
    * - ``dv/model/test_model.py``
      - the reference model's own rules
@@ -66,8 +79,22 @@ Top-level tests
        ports at once, one hit per cycle per port)
    * - reset
      - ``FirstCycleAfterResetTest``, ``ResetMidTrafficTest``, ``FenceResetTest``,
-       ``ResetRandomTest`` (random resets of 1 to 4 cycles aimed at outstanding AR and R
-       transfers, fences, held responses and each Q-Channel state, with PTEs changed in reset)
+       ``ResetHandshakeTest`` (resets of 1, 2 or 4 cycles while a read is in flight, an AR
+       waits, an R beat is offered or a fence runs, with a request on every port, a fence from
+       each hart and ``rsp_ready`` presented from the first reset cycle), ``ResetRandomTest``
+       (random resets of 1 to 4 cycles aimed at outstanding AR and R transfers, fences, held
+       responses and each Q-Channel state, with PTEs changed in reset and, in about a third of
+       the resets, every handshake presented from the first reset cycle)
+   * - ordering
+     - ``ReplayBeforeDoneTest`` (a held response sent back by an ASID-only fence that does or
+       does not cover it), ``GlobalPreemptTest`` (a global fence inside the other hart's
+       ASID-only scan, both fences in one cycle, and a global fence from two cycles before to
+       two cycles after the other hart's ASID-only or vaddr fence would be done on its own, with
+       and without walks), ``LookupRotationTest`` (four shared-TLB hits in one cycle after
+       reset, after each port is granted last and after random traffic)
+   * - misses
+     - ``WalkEndLookupTest``, ``WaitingInstallTest``, ``SharedProcessTest``,
+       ``ReadyHeldFenceTest``, ``MicroTlbReplacementTest`` (see Miss tests)
    * - satp and merging
      - ``SatpChangeTest``, ``LastBeatJoinTest``, ``SatpRaceTest``, ``StaleSatpReplayTest``,
        ``SharedAsidRootsTest``, ``RootChangeFenceTest``
@@ -92,6 +119,107 @@ finding to its tests. ``RandomTrafficTest`` and ``FenceRandomTest`` take their s
 environment variable ``BG_SEEDS`` (comma-separated) when it is set, and
 ``dv/tests/cases/regression.json`` lists the ten seeds of each that ``make coverage`` runs on
 both builds.
+
+Reset and ordering checks
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In every reset cycle, the first one included, the testbench checks that ``req_ready``,
+``fence_ready``, ``rsp_valid``, ``fence_done``, ``m_axi_arvalid`` and ``m_axi_rready`` are low
+and that nothing is transferred on any port. The PTE memory is reset with the block, either at
+the first reset edge or when ``rst_n`` falls. Requests and fences presented in reset must be
+accepted within five cycles after reset and answered from the page tables as changed in reset.
+
+We measured the following on both builds with ``make test``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - small
+     - large
+   * - four shared-TLB hits in one cycle, latency by service position
+     - 3, 4, 5, 6
+     - 3, 4, 5, 6
+   * - global fence during an ASID-only scan, no walk, cycles to both ``fence_done``
+     - 2
+     - 2
+   * - held response, uncovered fence, answered before ``fence_done``
+     - 8 of 8
+     - 8 of 8
+   * - held response, covering fence, answered after ``fence_done``
+     - 4 of 4
+     - 4 of 4
+
+Walk and lookup counters
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every test in ``top_tests.py`` and ``miss_tests.py``, and ``ActivityTest``, also checks the
+Misses rules of the interface note. The walk counter reads the AXI port, and the lookup counter
+reads the lookup handshake inside ``bg_tlb_top`` (``lookup_bus.req_grant``,
+``lookup_bus.req_vpn``).
+
+- The reads of one ARID form a walk, from its first AR to the R beat that ends it (a leaf, a
+  fault or an error). A read continues the walk when the last beat pointed to its table and no
+  fence was accepted since the walk started.
+- A walk is given the keys (4 KiB VPN and captured satp) of the requests outstanding at its
+  start whose walk reads the same PTE addresses in the image at some time since reset. We take
+  the cycle before its first ARVALID as its start.
+- A walk fails when it starts while a walk of its key is in flight, or within 12 cycles of the
+  last R beat of one that ended with a leaf cached for some hart, unless a fence was accepted
+  or the block was reset in between. When the request may miss the written leaf, because its
+  hart was under another satp at the leaf's R beat or has changed satp since the transfer, the
+  window ends at the first shared-TLB write after that beat.
+- A walk that fits several keys (two 4 KiB pages of one gigapage, two ASIDs on one root) is
+  never taken as the earlier walk, and it fails only when every one of its keys conflicts. A
+  read that follows the pointer of a walk made stale by a fence opens a walk that is not
+  checked.
+- Each grant goes to the oldest request of its port that is not on the response port, and its
+  VPN must match. A request fails with more than 2 lookups between two fence acceptances (a
+  lookup in an acceptance cycle counts in the interval that this acceptance ends), more than 6
+  for one translation (a translation begins at the transfer and again after a shown, untaken
+  response is withdrawn), or more than 6 in all when its port held ``rsp_ready`` high from the
+  transfer to the response.
+- A request queued behind a head on the response port can be translated and sent back by a
+  fence without any sign at the ports. Its translation count starts again at every acceptance
+  in that state, so only the interval limit applies to it there.
+
+Miss tests
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``WalkEndLookupTest``
+     - Both harts run one satp. One port walks a page and each other port looks it up so that
+       the lookup is answered 0 to 12 cycles after the leaf's R beat, without and with a fence
+       accepted in that cycle (every form, either hart). Where the leaf's install holds the SRAM
+       in the planned cycle, a hit from the fourth port one cycle earlier keeps the install
+       waiting.
+     - Responses against the model. Without a fence, one walk and one lookup per request. With
+       a fence, at most one walk on each side of it. Every offset is reached.
+   * - ``WaitingInstallTest``
+     - Three ports stream shared-TLB hits over more pages than a micro-TLB holds. One of them
+       walks a new page, and the fourth port looks it up from 2 cycles before to 14 cycles after
+       the leaf's R beat.
+     - One walk and one lookup per request. Each port has a lookup answered while the leaf
+       waited 8 or more cycles for its write.
+   * - ``SharedProcessTest``
+     - Both harts run one satp and touch one page, the second 0 to 30 cycles after the first
+       response, for every pairing of one hart's port with the other's. Then hart 1 takes the
+       satp 5 cycles before, in, or 1 cycle after the cycle of the leaf's R beat.
+     - One walk and one lookup each, and a shared-TLB hit in 3 cycles once the leaf is written.
+       A hart that takes the satp after the leaf's R beat walks the page again.
+   * - ``ReadyHeldFenceTest``
+     - Random misses under frequent fences from both harts, with ``rsp_ready`` always high.
+     - At most 6 lookups in all for every request.
+   * - ``MicroTlbReplacementTest``
+     - For one port, 15 touch orders (7 fixed, 8 from a fixed seed): fill the micro-TLB by walks,
+       hit some entries, miss new pages, then request every page again.
+     - Each latency (1 for a micro-TLB hit, 3 for a shared-TLB hit) against a separate tree-PLRU
+       model, and each page walked once per order.
 
 Formal proofs
 -------------
@@ -137,12 +265,12 @@ The properties fall into four groups:
      - fence order (micro-TLB and queue), no multi-hit, response order and count
      - prove, smtbmc yices
      - unbounded (k-induction, k = 8)
-     - PASS, 27 s
+     - PASS, 17 s
    * - ``stlb``
      - ``bg_stlb``, SRAM as flops
      - 2 sets x 2 ways, 1 walker
-     - fence order, whole-set no multi-hit on every read, each install written once or
-       dropped
+     - fence order, whole-set no multi-hit on every read, each install held by its walker
+       until it is written or dropped, and written within 11 cycles of its first offer
      - prove, smtbmc yices
      - unbounded (k-induction, k = 8)
      - PASS, 105 s
@@ -152,28 +280,30 @@ The properties fall into four groups:
      - as ``stlb``
      - prove, smtbmc yices
      - unbounded (k-induction, k = 8)
-     - PASS, 133 s
+     - PASS, 110 s
    * - ``walk_cache``
      - ``bg_walk_cache``
      - 4 entries, 2 install ports
      - no multi-hit per level, fence order, installs
      - prove, smtbmc yices
      - unbounded (k-induction, k = 6)
-     - PASS, 2 s
+     - PASS, 3 s
    * - ``ptw``
      - 2 x ``bg_ptw``, ``bg_walk_cache``, ``bg_axi_rd``
      - 2 walkers, 4 walk-cache entries
-     - fence order (walks and entries), installs, one read per ID, R matching
+     - fence order (walks and entries), installs held until taken, the leaf of a finished
+       walk held for the miss tracker until its write, one read per ID, R matching
      - prove, smtbmc yices
      - unbounded (k-induction, k = 8)
-     - PASS, 17 s
+     - PASS, 12 s
    * - ``miss_tracker``
      - ``bg_miss_tracker``
      - 2 walkers, shared TLB and ports abstract
-     - slot attachment, one fill per grant, a started walk carries its slot
+     - slot attachment, one fill per grant, a started walk carries its slot, no second walk
+       for one key, a result taken only when ready
      - prove, abc pdr
      - unbounded
-     - PASS, 9 s
+     - PASS, 8 s
    * - ``progress``
      - ``bg_tlb_top``
      - 2 micro-TLB entries, 2 sets x 2 ways, 2 walk-cache entries, 1 walker, R within 2
@@ -181,39 +311,41 @@ The properties fall into four groups:
      - fence bounds, every walk-side checker
      - bmc, abc bmc3
      - 32 cycles
-     - PASS, 247 s
+     - undecided: stopped at 900 s twice, abc bmc3 at step 29 with no counterexample
    * - ``progress_two_walkers``
      - ``bg_tlb_top``
      - as ``progress`` with 2 walkers
      - as ``progress``
      - bmc, abc bmc3
      - 26 cycles
-     - PASS, 246 s
+     - PASS, 799 s
    * - ``progress_repeat``
      - ``bg_tlb_top``
      - as ``progress``
-     - cover of one request sent back to look up three times (see below)
+     - covers of a lookup that takes a walk's result in the cycle the walk ends and while the
+       leaf waits for its write, with the ``progress`` assertions checked on the way
      - cover, smtbmc yices
      - 18 cycles
-     - PASS, 206 s, reached at step 17
+     - PASS, 105 s, reached at steps 10 and 11
    * - ``ptw_bound``
      - ``bg_ptw``, ``bg_walk_cache``, ``bg_axi_rd``
      - 1 walker, 4 walk-cache entries
      - walk and release bounds, and the ``ptw`` properties except the walk cache's
      - prove, abc pdr
      - unbounded
-     - PASS, 11 s
+     - PASS, 32 s
    * - ``stlb_bound``
      - ``bg_stlb``, SRAM as flops
      - 2 sets x 2 ways, 1 walker
      - grant, install and fence bounds
      - prove, abc pdr
      - unbounded
-     - PASS, 198 s
+     - PASS, 795 s
    * - ``miss_tracker_bound``
      - ``bg_miss_tracker``
      - 1 walker, shared TLB and ports abstract
-     - stage bounds of each slot, and the ``miss_tracker`` properties
+     - stage bounds of each slot, two lookups per request, and the ``miss_tracker``
+       properties
      - prove, smtbmc yices
      - unbounded (k-induction, k = 3)
      - PASS, 10 s
@@ -223,14 +355,24 @@ The properties fall into four groups:
      - response bound for a given fill bound
      - prove, smtbmc yices
      - unbounded (k-induction, k = 3)
-     - PASS, 3 s
+     - PASS, 4 s
 
-The times are wall-clock times of one ``make -j4 formal`` run on 8 cores, except for the four
-``*_bound`` jobs and ``progress_repeat``, which were timed one at a time with
-``make formal-<job>`` on a loaded machine. While the jobs were written, one-line faults were
-planted in scratch copies of each unit and run against its job.
-Each gave a counterexample, apart from a removed overlap invalidation in the shared TLB, which
-left the ``stlb`` job undecided at depth 8 and so still failed it.
+``make formal`` runs every job but ``progress``, ``progress_two_walkers``, ``progress_repeat``
+and ``stlb_walkers``, which take most of the proof time and run with ``make formal-extra``
+outside CI. Every invariant keeps a proof in ``make formal``: fence order in ``port``,
+``stlb``, ``ptw`` and ``walk_cache``, no multi-hit in ``port``, ``stlb`` and ``walk_cache``, and
+the response bound in ``miss_tracker`` and the four ``*_bound`` jobs.
+
+The times above were taken one job at a time, or two at a time, with ``make formal-<job>`` on
+a machine with a load average of 15 to 23 on 8 cores. While the jobs were written, one-line
+faults were planted in scratch copies of each unit and run against its job. Each gave a
+counterexample, apart from a removed overlap invalidation in the shared TLB, which left the
+``stlb`` job undecided at depth 8 and so still failed it. A planted fault that gave the held
+leaf the R data's fault and leaf failed ``ptw`` at step 4. With the install write bound set to
+10 cycles, a BMC run of the ``stlb_walkers`` harness (depth 14) gave a counterexample at step
+12, so 11 cycles is exact for two walkers. The install write bound counts from the first offer
+and is held while a fence runs in the shared TLB, which never happens in the block because no
+walk starts while a fence runs.
 
 Response bound
 ~~~~~~~~~~~~~~
@@ -239,10 +381,10 @@ At the ``progress`` sizes (one walker, 2 shared-TLB sets, each R beat within 2 c
 the response bound of the interface note is 652 cycles, which no BMC reaches. We therefore bound
 each unit's own step. Every unit job assumes that its neighbours finish their steps within a
 fixed number of cycles and proves the limit on its own step. An assumption in one job uses the
-same counter and the same limit as the assertion that proves it in another job, and every count
-restarts at a fence acceptance. The jobs run with ARREADY high, R within 2 cycles, responses
-taken at once and fences free apart from the ordering engine's ready rule. A wait of n cycles
-below includes the cycle in which it ends.
+same counter as the assertion that proves it in another job, with the same limit or a looser
+one, and every count restarts at a fence acceptance. The jobs run with ARREADY high, R within 2
+cycles, responses taken at once and fences free apart from the ordering engine's ready rule. A
+wait of n cycles below includes the cycle in which it ends.
 
 .. list-table::
    :header-rows: 1
@@ -251,70 +393,90 @@ below includes the cycle in which it ends.
      - Assumes
      - Proves
    * - ``ptw_bound``
-     - R within 2 cycles of AR, an install waits at most 15 cycles
-     - a walk waits at most 13 cycles for its leaf, and the walker stays busy at most 16 cycles
+     - R within 2 cycles of AR, an offered install is written within 15 cycles
+     - a walk waits at most 9 cycles for its leaf, and the walker stays busy at most 15 cycles
        after the leaf or after the last acceptance
    * - ``stlb_bound``
      - a walk stays stale at most 16 cycles after the last acceptance
-     - a lookup request waits at most 11 cycles for its grant and an install at most 15 cycles,
-       and fences run at most 19 cycles after the last acceptance
+     - a lookup request waits at most 11 cycles for its grant, an offered install is written
+       within 15 cycles, and fences run at most 19 cycles after the last acceptance
    * - ``miss_tracker_bound``
      - the bounds proved by the two jobs above
      - for each port's oldest pending entry: at most 13 cycles before it is queued for a
-       walker or attached, at most 3 walk starts and 52 cycles with the walker free and no
-       fence running while queued, at most 13 cycles attached
+       walker, attached or filled, at most 3 walk starts and 52 cycles with the walker free and
+       no fence running while queued, at most 9 cycles attached
    * - ``port_bound``
-     - the oldest pending entry waits at most 213 cycles for its fill, counted from the cycle
+     - the oldest pending entry waits at most 189 cycles for its fill, counted from the cycle
        it became the oldest pending one or after the last acceptance
-     - the response is transferred at most 640 cycles after the request
+     - the response is transferred at most 568 cycles after the request
 
-``port_bound`` and ``stlb_bound`` take the assertions that the ``port`` and ``stlb`` jobs prove
-at the same sizes as assumptions, and prove only their own bounds. ``ptw_bound`` also proves
-that a walker delivers its leaf only in the phase that the miss-tracker harness calls walking,
-so the walker phases of the two harnesses match. The walker job and the shared-TLB job depend
-on each other (stale walks, installs). Each of those assumptions constrains a signal that the
-other unit drives from its registers and the acceptance, so the usual induction over cycles
-closes the loop.
+The walker holds its leaf until the shared TLB writes it, and the write is the install
+handshake, so the walker's release bound is the install bound. The stale assumption of
+``stlb_bound`` (16 cycles) is looser than the 15 cycles that ``ptw_bound`` proves, which keeps
+the chain sound. ``port_bound`` and ``stlb_bound`` take the assertions that the ``port`` and
+``stlb`` jobs prove at the same sizes as assumptions, and prove only their own bounds.
+``ptw_bound`` also proves that a walker delivers its leaf only in the phase that the
+miss-tracker harness calls walking, so the walker phases of the two harnesses match. The
+walker job and the shared-TLB job depend on each other (stale walks, installs). Each of those
+assumptions constrains a signal that the other unit drives from its registers and the
+acceptance, so the usual induction over cycles closes the loop.
+
+A lookup that misses while a walk with an equal key ends, or while that walk's leaf waits for
+its write, takes the walk's result. A waiting slot retries only when a walker is kept free for
+it and no walk has its key, so its second lookup starts, joins or takes a walk. The
+miss-tracker harness therefore restricts no lookup, and the response bound at the ``progress``
+sizes with one walker is proved whole. ``miss_tracker_bound`` also proves three properties of
+the miss-tracker checker:
+
+- A request is granted at most two lookups between two fence acceptances. A grant in an
+  acceptance cycle counts towards the interval that the acceptance ends.
+- No walk starts whose key (VPN and satp) equals the record of a walk in flight, ending in
+  this cycle or held for its write.
+- A result is taken only from a walker whose result is ready.
+
+The ``miss_tracker`` job (two walkers) proves the last two. The first is removed from that job
+because abc pdr did not settle it within 15 minutes. A BMC of the same harness at two walkers
+found no counterexample in 24 cycles.
 
 The miss-tracker stages add up to the fill bound. A queued slot waits in cycles with the walker
 free and no fence running (at most 52), cycles with a fence running (at most 19 after the last
 acceptance) and cycles with the walker busy. At most 4 walks occupy the walker in that time,
-the one in flight when the slot was queued and 3 starts, each at most 13 + 16 = 29 cycles from
-start to release. The fill therefore comes within 13 + 52 + 19 + 4 x 29 + 13 = 213 cycles,
+the one in flight when the slot was queued and 3 starts, each at most 9 + 15 = 24 cycles from
+start to release. The fill therefore comes within 13 + 52 + 19 + 4 x 24 + 9 = 189 cycles,
 which is the fill window of ``port_bound``. A pending entry is replayed by at most two fences,
-so the port gets three windows and answers within 3 x 212 + 4 = 640 cycles. This is inside
-the 652 cycles of the interface note, with the exception below.
+so the port gets three windows and answers within 3 x 188 + 4 = 568 cycles. This is inside the
+652 cycles of the interface note.
 
-Two checks guard against a vacuous proof. With a fill window of 5 cycles the port harness
-proves a response bound of 16 cycles, and a bound of 15 fails in the base case at step 18, so
-the port bound is exact. A cover run
-of ``miss_tracker_bound`` (smtbmc, depth 60, 318 s, not part of ``make formal``) reached 3
-walk starts while queued, a first stage of 13 cycles and 27 counted cycles while queued.
+We checked how tight the limits are:
 
-The ``miss_tracker`` harness keeps a stale walker busy through a later acceptance and lets a
-walker be released in the cycle its leaf arrives, as ``bg_ptw`` does, and the ``miss_tracker``
-job passes with it.
+- The walk bound is exact. With 8 cycles ``ptw_bound`` fails at step 10.
+- The release bound is exact for the install bound used. With 14 cycles it fails at step 18.
+- The first miss-tracker stage is exact for the grant bound. It is 2 cycles longer than the
+  grant wait, and one cycle less failed at step 11 (checked at a grant wait of 8 cycles).
+- The port bound is exact. With a fill window of 6 cycles the port harness proves a response
+  bound of 19 cycles, and a bound of 18 fails in the base case at step 21.
+- The shared-TLB limits are not tight. A BMC found no counterexample to an install written
+  within 10 cycles, but abc pdr did not settle the shorter limits within 15 minutes, so the sum
+  above uses the proved ones.
 
 What the proofs leave out:
 
 - The response bound is proved only by adding up unit proofs, at the ``progress`` sizes with
   one walker, and with the fixed memory, ARREADY and response-ready behaviour above. The
   lemmas of ``miss_tracker_bound`` hold for one walker only, so two walkers, the build sizes
-  and slower subordinates remain checked in simulation only (every top-level test).
-- ``miss_tracker_bound`` assumes that no lookup is answered in the cycle in which a walk with
-  an equal key ends. In that cycle the slot neither joins nor waits but looks up again, and
-  nothing in the miss tracker limits how often this happens to one request. The
-  ``progress_repeat`` cover shows the whole block sending one request of port 0 back three
-  times (steps 10, 13 and 17) while ports 1 to 3 walk the same page. Whether it can repeat
-  without end has not been checked, so the response bound is not proved for such traces.
+  and slower subordinates remain checked in simulation only (see Simulation twins).
+- The two-lookup property is proved at one walker only. At two walkers it is checked by BMC to
+  24 cycles and in every simulation.
+- ``progress`` is undecided at this commit (see the table above). It runs outside CI.
 - ``ptw_bound`` leaves out the walk-cache checker assertions, which abc pdr did not settle at
   one walker within 10 minutes. They do not enter the bound, and the ``ptw`` and
   ``walk_cache`` jobs prove them at their own sizes.
 - The vaddr fences are checked against the upper bound of 2 x sets + 4 cycles, not against
   the exact count of flagged sets.
 - The unit proofs take their neighbours' outputs as fresh under the neighbours' interface
-  rules (a fill outside an acceptance cycle, an install from a walk that is not stale). Those
-  rules are asserted in the neighbours' own checkers, and no proof joins the units.
+  rules (a fill outside an acceptance cycle, an install held until its write or an
+  acceptance). Those rules are asserted in the neighbours' own checkers, and no proof joins
+  the units.
 - The port proof runs with 4 micro-TLB entries. With 8 entries the job did not finish in 10
   minutes, and abc pdr had no result when it was stopped after 15 minutes. At depth 12 the
   k-induction base case passed after 166 s, and the induction step was still open when it was
@@ -322,6 +484,70 @@ What the proofs leave out:
 - The walker jobs replace ``bg_clock_gate`` by a free-running stand-in, because sby cannot
   take a gated clock. The same jobs prove that the walker's state only changes while its gate
   is open.
+
+Simulation twins
+~~~~~~~~~~~~~~~~
+
+Every property of the ``*_bound`` jobs has a concurrent twin in ``bg_bound_checker``, which is
+bound into the top level, so every top-level test checks it. The jobs' neighbour assumptions do
+not hold in simulation, so each twin counts only the cycles that its job counts, and its limit
+is the job's limit plus what a second walker can add.
+
+- A walker's cycles leave out an AR that waits behind the other walker or ARREADY, and a read
+  after its first 2 cycles except its R cycle. A first AR that is not taken in the start cycle
+  also leaves out the cycle in which it is taken.
+- Shared-TLB and first-stage waits leave out cycles in which a fence scan takes the SRAM.
+  Fence waits leave out cycles with a scan step pending or a stale walk.
+- A second walker's urgent install can take 2 more SRAM cycles ahead of a lookup or of the
+  other walker's install, so those limits grow by 2 x (``NUM_WALKERS`` - 1).
+- The head request of a port ages from the cycle it becomes the head. Cycles with the
+  response refused, and fill waits past the 189-cycle window, are left out. A fence that
+  withdraws a refused response starts the head's age again, because the proof takes every
+  response at once and never sees a withdrawal.
+- The queued-stage limits (3 walk starts, 52 counted cycles) are proved for one walker, so
+  those two twins run in the small build only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Twin
+     - Job property
+     - Limit
+   * - ``a_walking_busy``, ``a_walking_live``, ``a_done_walking``
+     - walker phases of ``ptw_bound``
+     - none
+   * - ``a_walk_bound``
+     - walk to leaf
+     - 9 cycles
+   * - ``a_release_bound``
+     - walker release
+     - 15 + 2 x (``NUM_WALKERS`` - 1) cycles
+   * - ``a_grant_bound``
+     - lookup grant
+     - 11 + 2 x (``NUM_WALKERS`` - 1) cycles
+   * - ``a_install_bound``
+     - install write
+     - 15 + 2 x (``NUM_WALKERS`` - 1) cycles
+   * - ``a_fence_bound``
+     - fences after the last acceptance
+     - 19 cycles
+   * - ``a_fresh_bound``
+     - first miss-tracker stage
+     - 13 + 2 x (``NUM_WALKERS`` - 1) cycles
+   * - ``a_attached_bound``
+     - attached stage
+     - 9 cycles
+   * - ``a_queue_starts_bound``, ``a_free_total_bound``
+     - queued stage, small build only
+     - 3 starts, 52 cycles
+   * - ``a_response_held``, ``a_request_room``, ``a_response_bound``
+     - ``port_bound``
+     - 568 cycles for the head request
+
+Each twin fired on at least one fault planted in a scratch copy of the RTL and run against
+``RandomTrafficTest``, ``FenceRandomTest`` or ``FenceDirectedTest`` on the small build. A frozen
+lookup arbiter pointer and an install age limit of 15 cycles fired no twin and failed no test,
+because they only cost cycles within the limits.
 
 Activity trace
 --------------
@@ -511,8 +737,8 @@ user coverage, and the script reads the counts from the merged database.
      - Hit when
    * - ``cp_fence_h<hart>_<form>_<state>`` (32)
      - a fence of each form (global, ASID, vaddr, vaddr and ASID) from each hart is accepted
-       while some walker is in each state: AR held, read outstanding, install buffered, or
-       idle (no walker busy and no install buffered). An AR counts as held until the
+       while some walker is in each state: AR held, read outstanding, leaf held for its
+       shared-TLB write, or idle (no walker busy). An AR counts as held until the
        subordinate takes it, also while it waits in the AXI port's register.
    * - ``cp_fence_both_harts``
      - fences of both harts run at once
