@@ -157,12 +157,13 @@ module bg_reset_x_tb;
     m_axi_rlast = 1'b0;
     qreq_n = 1'b1;
 
-    // Flop outputs must still be unknown before the first edge, or the run did not start from X
+    // Flop outputs must still be unknown before the first edge, or the run did not start from X.
+    // The handshake outputs are gated by rst_n, so the Q-Channel flops show it.
     #(HALF_PERIOD / 2);
-    if (!$isunknown(req_ready) || !$isunknown(rsp_valid)) begin
+    if (!$isunknown(qaccept_n) || !$isunknown(qdeny)) begin
       errors++;
-      $display("BG_GATES known before the first clock edge: req_ready %b rsp_valid %b", req_ready,
-               rsp_valid);
+      $display("BG_GATES known before the first clock edge: qaccept_n %b qdeny %b", qaccept_n,
+               qdeny);
     end
 
     // Outputs are sampled half a period after each rising edge
