@@ -63,13 +63,14 @@ miss enters it pending, and the miss tracker translates the oldest pending entry
 port. A port whose newest entry is pending takes no new request.
 
 The micro-TLB is compared against the incoming address in the request cycle. Its entries are
-not ASID-tagged. Replacement is tree PLRU, touched by every hit and every refill. A refill takes
-the first entry that overlaps it, else the lowest invalid entry, else the PLRU victim. It holds the satp it was filled under, and an entry hits only when the live
-satp equals that copy. When the live satp differs, the micro-TLBs of that hart drop every
-entry at the next edge and take the new satp. A refill is written only if the satp captured
-with the request equals the copy, the live satp equals the copy in the write cycle (so a satp
-change at the same edge wins over the refill), the translation is of the current epoch, and no
-fence is accepted in that cycle.
+not ASID-tagged. Replacement is tree PLRU, touched by every hit and every refill. A refill
+takes the first entry that overlaps it, else the lowest invalid entry, else the PLRU victim.
+The micro-TLB holds the satp it was filled under, and an entry hits only when the live satp
+equals that copy. When the live satp differs, the micro-TLBs of that hart drop every entry at
+the next edge and take the new satp. A refill is written only if the satp captured with the
+request equals the copy, the live satp equals the copy in the write cycle (so a satp change at
+the same edge wins over the refill), the translation is of the current epoch, and no fence is
+accepted in that cycle.
 
 Shared TLB
 ----------
@@ -152,9 +153,9 @@ When a fence is accepted, the two-bit epoch advances and every structure reacts 
 - The shared TLB applies the fence. The global form clears every valid bit in one cycle. The
   ASID-only form scans every set, one per cycle, at top priority. The vaddr forms read the
   vaddr's own set and every set flagged as holding a superpage. A vaddr scan step that has
-  waited one cycle behind lookups takes the next SRAM cycle, so a set costs at most two
-  cycles. A lookup hit that a running fence covers is treated as a miss. The walk cache clears in one cycle for the global and
-  ASID-only forms.
+  waited one cycle behind lookups takes the next SRAM cycle, so a set costs at most two cycles.
+  A lookup hit that a running fence covers is treated as a miss. The walk cache clears in one
+  cycle for the global and ASID-only forms.
 
 The fence completes once the shared TLB reports its invalidation finished and no stale walk
 is outstanding. Nothing waits for response ready. Each queue entry counts the acceptance

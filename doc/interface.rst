@@ -186,18 +186,18 @@ read. A page-table change without a fence may therefore be seen late or not at a
 as the privileged specification allows. No lookup of any cached structure finds two matching
 entries for one page.
 
-ASIDs are local to a hart, as in the privileged specification. A walk runs under one satp
-(the satp captured with the request that started it), and it caches its leaf for exactly the
-harts whose live ``satp`` equals that satp in the cycle of the leaf's R beat. Each non-leaf PTE
-is cached for the harts whose live ``satp`` equals it in the cycle after that PTE's R beat. A cached translation
-is used only by the harts it was cached for, or by a hart whose own walk later read an
-identical translation. The two harts may therefore use one ASID for different address spaces,
-and two harts that run under one satp share every translation either of them walks. A global
-translation read by both harts' walks is identical whatever ASID each hart runs under. A walk
-caches nothing further for a hart once that hart has changed satp, although it still answers
-that hart's requests. A request whose hart has changed satp since the transfer uses no
-cached translation. It is translated by a walk under the satp captured with it, its own or
-one it shares (see Misses).
+ASIDs are local to a hart, as in the privileged specification. A walk runs under one satp (the
+satp captured with the request that started it), and it caches its leaf for exactly the harts
+whose live ``satp`` equals that satp in the cycle of the leaf's R beat. Each non-leaf PTE is
+cached for the harts whose live ``satp`` equals it in the cycle after that PTE's R beat. A
+cached translation is used only by the harts it was cached for, or by a hart whose own walk
+later read an identical translation. The two harts may therefore use one ASID for different
+address spaces, and two harts that run under one satp share every translation either of them
+walks. A global translation read by both harts' walks is identical whatever ASID each hart runs
+under. A walk caches nothing further for a hart once that hart has changed satp, although it
+still answers that hart's requests. A request whose hart has changed satp since the transfer
+uses no cached translation. It is translated by a walk under the satp captured with it, its own
+or one it shares (see Misses).
 
 A satp write on one hart takes effect for that hart's requests transferred from the next
 cycle on. It is not acknowledged and it orders nothing else. Software issues SFENCE.VMA after
@@ -224,11 +224,11 @@ translated, a request is sent back by at most two acceptances (see Fences), so i
 six lookups for one translation. A translated response that the hart has not yet taken can be
 withdrawn by a later fence (see Responses), and the request is then translated again under the
 same limits. With ``rsp_ready`` high a translated response is never withdrawn, so a request
-makes at most six lookups in all. Lookups are not visible at the ports. They are counted at the lookup handshake of the shared
-TLB, which Verification names as an observation point. A second lookup happens only when the first missed and the request could
-neither join nor start a walk, because a fence was running or every walker was busy or kept
-for an older waiting request. The request then waits until it may start a walk and looks up
-once more.
+makes at most six lookups in all. Lookups are not visible at the ports. They are counted at the
+lookup handshake of the shared TLB, which Verification names as an observation point. A second
+lookup happens only when the first missed and the request could neither join nor start a walk,
+because a fence was running or every walker was busy or kept for an older waiting request. The
+request then waits until it may start a walk and looks up once more.
 
 Latency
 ~~~~~~~

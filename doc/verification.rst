@@ -216,8 +216,8 @@ Miss tests
      - Random misses under frequent fences from both harts, with ``rsp_ready`` always high.
      - At most 6 lookups in all for every request.
    * - ``MicroTlbReplacementTest``
-     - For one port, 15 touch orders (7 fixed, 8 from a fixed seed): fill the micro-TLB by walks,
-       hit some entries, miss new pages, then request every page again.
+     - For one port, 15 touch orders (7 fixed, 8 from a fixed seed): fill the micro-TLB by
+       walks, hit some entries, miss new pages, then request every page again.
      - Each latency (1 for a micro-TLB hit, 3 for a shared-TLB hit) against a separate tree-PLRU
        model, and each page walked once per order.
 
