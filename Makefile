@@ -114,11 +114,13 @@ $(MODEL_TARGETS): model-%:
 ORFS = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/$*/config.mk \
   WORK_HOME=$(CURDIR)/$(BUILD_DIR)/orfs/$* NUM_CORES=$(NUM_CORES)
 
-# The large build is past 40,000 cells, so its layout runs at reduced sizes in a folder of its
-# own: its two walkers and 16-entry walk cache with the small build's micro-TLBs and shared TLB.
+# Both builds are laid out whole. The requirements allow reduced sizes for a build past 40,000
+# cells; LAYOUT_REDUCED=1 lays the large build out with its two walkers and 16-entry walk cache
+# and the small build's micro-TLBs and shared TLB, for a machine whose memory cannot route it whole.
+LAYOUT_REDUCED ?=
 LAYOUT_SIZES_small :=
-LAYOUT_SIZES_large := BG_MACROS=fakeram_32x46 \
-  VERILOG_TOP_PARAMS="UTLB_ENTRIES 4 STLB_SETS 32 STLB_WAYS 4 WC_ENTRIES 16 NUM_WALKERS 2"
+LAYOUT_SIZES_large := $(if $(LAYOUT_REDUCED),BG_MACROS=fakeram_32x46 \
+  VERILOG_TOP_PARAMS="UTLB_ENTRIES 4 STLB_SETS 32 STLB_WAYS 4 WC_ENTRIES 16 NUM_WALKERS 2")
 LAYOUT_HOME = $(CURDIR)/$(BUILD_DIR)/orfs/$*-layout
 ORFS_LAYOUT = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/$*/config.mk \
   WORK_HOME=$(LAYOUT_HOME) NUM_CORES=$(NUM_CORES) $(LAYOUT_SIZES_$*)
@@ -151,7 +153,7 @@ $(PNR_TARGETS): pnr-%:
 GATES_ROUTED_TARGETS := $(addprefix gates-routed-,$(BUILDS))
 GATES_JOBS ?= 2
 GATES_SIZES_small := small
-GATES_SIZES_large := large-layout
+GATES_SIZES_large := $(if $(LAYOUT_REDUCED),large-layout,large)
 GATES = $(PYTHON) dv/gates/run_gates.py $* --flow-home $(FLOW_HOME) --jobs $(GATES_JOBS)
 
 .PHONY: gates-routed $(GATES_ROUTED_TARGETS)
