@@ -400,10 +400,14 @@ def in_scope(row, scope):
 
 
 def prove(row, jobs):
-    """Apply a mutant to a copy and run its eqy proof against the unchanged RTL."""
-    config = ROOT / "dv" / "mutants" / f"equiv_{row['id']}.eqy"
-    if not config.exists():
-        sys.exit(f"no eqy configuration {config.relative_to(ROOT)}")
+    """Apply a mutant to a copy and run its eqy or sby proof against the unchanged RTL."""
+    configs = [ROOT / "dv" / "mutants" / f"equiv_{row['id']}.{tool}" for tool in ("eqy", "sby")]
+    found = [config for config in configs if config.exists()]
+    if len(found) != 1:
+        sys.exit(f"mutant {row['id']}: needs exactly one of "
+                 f"{' or '.join(str(config.relative_to(ROOT)) for config in configs)}")
+    config = found[0]
+    tool = config.suffix[1:]
     tree = WORK / row["id"]
     copy_tree(tree)
     target = tree / row["file"]
@@ -413,12 +417,18 @@ def prove(row, jobs):
         sys.exit(f"mutant {row['id']}: line gone")
     lines[number - 1] = row["new"]
     target.write_text("\n".join(lines))
-    with (WORK / f"{row['id']}-eqy.log").open("w") as log:
-        result = subprocess.run(["eqy", "-j", str(jobs), "-f", str(config), "-d",
-                                 str(WORK / f"{row['id']}-eqy"), "-f"],
-                                cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
-    print(f"mutant {row['id']}: {'equivalent' if result.returncode == 0 else 'not proved'}")
-    return result.returncode == 0
+    output = WORK / f"{row['id']}-{tool}"
+    if tool == "eqy":
+        command = ["eqy", "-j", str(jobs), "-f", str(config), "-d", str(output), "-f"]
+    else:
+        command = ["sby", "-f", "-d", str(output), str(config)]
+    with (WORK / f"{row['id']}-{tool}.log").open("w") as log:
+        result = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
+
+    # sby leaves a file named after its result, and anything but PASS is no proof.
+    proved = result.returncode == 0 and (tool == "eqy" or (output / "PASS").exists())
+    print(f"mutant {row['id']}: {'equivalent' if proved else 'not proved'}")
+    return proved
 
 
 def main():

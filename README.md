@@ -167,7 +167,7 @@ the memory returns each R beat 20 cycles after the AR transfer.
 | formal jobs outside CI | every job PASS | `progress_two_walkers` PASS (bmc, 26 cycles), `progress_repeat` both covers reached, `stlb_walkers` PASS, `progress` undecided (see known issues) | | `formal-extra` |
 | response bound at the `progress` sizes (one walker), from the unit bound proofs | 652 cycles | 568 cycles, whole | | `formal` (`*_bound` jobs) |
 | mutants caught by a unit testbench or eqy (14 rows) | each killed, proved equivalent or waived, at most 2 waived in the table | 12 killed, 1 proved equivalent (row 19), 1 waived (row 35) | | `mutants` |
-| mutants caught by a top-level test (16 rows) | as above | row 33 proved equivalent, row 36 killed, row 34 survived, the other 13 not run on this RTL | | `mutants-top` |
+| mutants caught by a top-level test (16 rows) | as above | rows 33 and 34 proved equivalent, row 36 killed, the other 13 not run on this RTL | | `mutants-top` |
 | message model (`bg_fence_msg`) | no error, under 5 min | 1,377,288 states, no error, 46 s | | `model` |
 | pipeline model (`bg_stlb_pipe`) | no error, under 5 min | 332,352 states, no error, 143 s | | `model` |
 | QEMU cross-check | no disagreement | 6,157 accesses, none | | `test` (`dv/qemu`) |
@@ -205,8 +205,7 @@ limit of a measurement, with its reason. No test of the suite fails at this comm
 | `progress` undecided | The whole-block BMC of `progress` (one walker, depth 32) was stopped twice at 900 s, at step 29, with no counterexample, on a machine loaded with other jobs. It runs with `make formal-extra`, outside CI. The response bound does not rest on it. |
 | two-lookup property at two walkers | `miss_tracker_bound` proves at most two lookups per request between fence acceptances with one walker. With two walkers abc pdr did not finish within 15 minutes, so the `miss_tracker` job leaves the property out. A BMC of 24 cycles and every simulation check it. |
 | response bound at two walkers and build sizes | The `*_bound` jobs prove 568 cycles at the `progress` sizes with one walker, a memory that answers within 2 cycles and responses taken at once. Two walkers, the build sizes and slower subordinates are checked in simulation only, by the concurrent twins of every bound property. |
-| mutant 34 survives | Row 34 of `dv/mutants/mutants.csv` sets the passthrough flag of a queue entry that a pop empties. The flag is never read before a push overwrites it, so the row looks equivalent, but eqy stopped undecided after 400 s and both allowed waivers are used (rows 24 and 35, reasons in the table). `make mutants-top` therefore fails on it. |
-| top-level mutants outside CI | The 16 rows caught by a top-level test run with `make mutants-top`, outside CI, because they take most of the mutant time on two cores. At this commit only rows 33 (proved equivalent), 34 and 36 (killed) were run on this RTL. |
+| top-level mutants outside CI | The 16 rows caught by a top-level test run with `make mutants-top`, outside CI, because they take most of the mutant time on two cores. At this commit only rows 33 and 34 (proved equivalent) and 36 (killed) were run on this RTL. |
 | one transfer while the Q-Channel closes | `req_ready` and `fence_ready` are flops, so one request or fence can still be transferred in the first cycle the synchronized QREQn is low. The block then denies, as the interface states. |
 | vaddr fence beside another fence | A fence with `use_vaddr` that runs beside the other hart's ASID-only or vaddr fence shares its scan and can take up to 2 x `STLB_SETS` + 4 cycles, as the interface states. |
 | lookups of a request behind a held response | A translated request queued behind a response the hart holds can be sent back by a fence without any sign at the ports. For such a request the testbench checks only the limit of two lookups between fence acceptances, not the limit per translation. |
