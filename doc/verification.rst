@@ -311,7 +311,7 @@ The properties fall into four groups:
      - fence bounds, every walk-side checker
      - bmc, abc bmc3
      - 32 cycles
-     - undecided: stopped at 900 s twice, abc bmc3 at step 29 with no counterexample
+     - PASS, 1,162 s
    * - ``progress_two_walkers``
      - ``bg_tlb_top``
      - as ``progress`` with 2 walkers
@@ -467,7 +467,9 @@ What the proofs leave out:
   and slower subordinates remain checked in simulation only (see Simulation twins).
 - The two-lookup property is proved at one walker only. At two walkers it is checked by BMC to
   24 cycles and in every simulation.
-- ``progress`` is undecided at this commit (see the table above). It runs outside CI.
+- ``progress`` is bounded at 32 cycles. Its assumptions were not checked for vacuity at that
+  depth, and the only sign that they allow traffic is ``progress_repeat``, whose covers are
+  reached at steps 10 and 11 under the same assumptions.
 - ``ptw_bound`` leaves out the walk-cache checker assertions, which abc pdr did not settle at
   one walker within 10 minutes. They do not enter the bound, and the ``ptw`` and
   ``walk_cache`` jobs prove them at their own sizes.

@@ -164,7 +164,7 @@ the memory returns each R beat 20 cycles after the AR transfer.
 | branch coverage of the shipped RTL | 90 % | 100.0 % (351/351) | 100.0 % (355/355) | `coverage` |
 | test-plan cover points hit | all | 69 of 69 | 70 of 70 | `coverage` |
 | formal jobs in CI | every job PASS | 9 of 9 PASS, all unbounded (6 by k-induction, 3 by PDR) | | `formal` |
-| formal jobs outside CI | every job PASS | `progress_two_walkers` PASS (bmc, 26 cycles), `progress_repeat` both covers reached, `stlb_walkers` PASS, `progress` undecided (see known issues) | | `formal-extra` |
+| formal jobs outside CI | every job PASS | `progress_two_walkers` PASS (bmc, 26 cycles), `progress_repeat` both covers reached, `stlb_walkers` PASS, `progress` PASS (bmc, 32 cycles, 1,162 s) | | `formal-extra` |
 | response bound at the `progress` sizes (one walker), from the unit bound proofs | 652 cycles | 568 cycles, whole | | `formal` (`*_bound` jobs) |
 | mutants caught by a unit testbench or eqy (14 rows) | each killed, proved equivalent or waived, at most 2 waived in the table | 12 killed, 1 proved equivalent (row 19), 1 waived (row 35) | | `mutants` |
 | mutants caught by a top-level test (16 rows) | as above | rows 33 and 34 proved equivalent, row 36 killed, the other 13 not run on this RTL | | `mutants-top` |
@@ -202,7 +202,6 @@ limit of a measurement, with its reason. No test of the suite fails at this comm
 | item | reason |
 |---|---|
 | no layout on this RTL | `make pnr` and `make gates-routed` have not run on this RTL for either build, so neither build has its layout figures and this commit is not a release. The last layouts ran on earlier RTL: the small build missed hold at the fast corner by 0.07 ps, and the reduced-size large layout did not finish detailed routing. The new input minimum delay and hold margin in the flow config have not been through a layout. |
-| `progress` undecided | The whole-block BMC of `progress` (one walker, depth 32) was stopped twice at 900 s, at step 29, with no counterexample, on a machine loaded with other jobs. It runs with `make formal-extra`, outside CI. The response bound does not rest on it. |
 | two-lookup property at two walkers | `miss_tracker_bound` proves at most two lookups per request between fence acceptances with one walker. With two walkers abc pdr did not finish within 15 minutes, so the `miss_tracker` job leaves the property out. A BMC of 24 cycles and every simulation check it. |
 | response bound at two walkers and build sizes | The `*_bound` jobs prove 568 cycles at the `progress` sizes with one walker, a memory that answers within 2 cycles and responses taken at once. Two walkers, the build sizes and slower subordinates are checked in simulation only, by the concurrent twins of every bound property. |
 | top-level mutants outside CI | The 16 rows caught by a top-level test run with `make mutants-top`, outside CI, because they take most of the mutant time on two cores. At this commit only rows 33 and 34 (proved equivalent) and 36 (killed) were run on this RTL. |
