@@ -176,7 +176,7 @@ the memory returns each R beat 20 cycles after the AR transfer.
 | cell area after synthesis (um2) | none | 5,331.8 | 10,105.6 | `synth` |
 | worst setup slack after synthesis, slow corner, 3.0 ns | 0 or more | +897.9 ps | +785.3 ps | `synth` |
 | synthesized netlist from X in Icarus: every control output known after reset | known | pass | pass | `gates` |
-| synthesized netlist under `LatencyTest` | pass | pass, same figures as RTL | not run (see known issues) | `gates` |
+| synthesized netlist under `LatencyTest` | pass | pass, same figures as RTL | pass, same figures as RTL | `gates` |
 | layout (`make pnr`) and routed netlist (`make gates-routed`) | every check of the requirements | not run on this RTL | not run on this RTL | `pnr`, `gates-routed` |
 | `.ci/run` on a clean clone, six cores (`taskset -c 2-7`) | none | 221 passed, 0 failed, 2,915 s (49 min) | | `.ci/run` |
 | `.ci/run` on a clean clone, held to two cores (`taskset -c 0,1`) | well inside 2 hours | 221 passed, 0 failed, 5,393 s (90 min): test 15 min, coverage 25 min, formal 19 min, mutants 30 min | | `.ci/run` |
