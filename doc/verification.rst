@@ -804,12 +804,30 @@ Known limits of the figures:
   walks at every level show that they run.
 - Toggle, expression and FSM coverage are not measured.
 
+Gate-level simulation
+---------------------
+
+``make gates`` runs two checks on the netlist that ``make synth`` leaves for each build, at the
+build's own sizes. Icarus Verilog runs the netlist from X with the flow's cell models and our
+own macro models, and checks that every handshake and Q-Channel output is known at the end of a
+4-cycle reset and in each of the 16 cycles after it. Yosys then flattens the netlist against the
+cells' Liberty functions, and Verilator runs ``LatencyTest`` on it from random initial state.
+The testbench reads only the top-level ports there and no bound checker is bound, so the walk
+and lookup counters and the assertions are off.
+
+Both synthesized netlists of the current RTL pass both checks, and ``LatencyTest`` gives the
+RTL's figures on each of them.
+
 Not yet done
 ------------
 
 - ``make gates-routed`` runs the same two checks on the routed netlist that ``make pnr``
-  leaves. Both passed on the small build's layout, with the RTL's ``LatencyTest`` figures. The
-  routed netlist of the large build has not been simulated, because its layout did not finish.
+  leaves. It has not run on the current RTL for either build. On earlier RTL it passed on the
+  small build's layout, and the large build, then laid out at reduced sizes, did not finish
+  routing. Both builds are laid out whole, so the large build's routed netlist is checked
+  at its own sizes. ``make pnr LAYOUT_REDUCED=1`` keeps the reduced layout (the large build's
+  two walkers and 16-entry walk cache with the small build's micro-TLBs and shared TLB), and
+  ``make gates-routed LAYOUT_REDUCED=1`` then checks that netlist at the same sizes.
 - Every gate-level run is zero-delay. No SDF is annotated, so timing rests on the flow's
   static timing analysis alone.
 - The response bound is proved in pieces at one walker only, and the bound properties of the
