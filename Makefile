@@ -114,14 +114,14 @@ $(MODEL_TARGETS): model-%:
 ORFS = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/$*/config.mk \
   WORK_HOME=$(CURDIR)/$(BUILD_DIR)/orfs/$* NUM_CORES=$(NUM_CORES)
 
-# Both builds are laid out whole. The requirements allow reduced sizes for a build past 40,000
-# cells; LAYOUT_REDUCED=1 lays the large build out with its two walkers and 16-entry walk cache
-# and the small build's micro-TLBs and shared TLB, for a machine whose memory cannot route it whole.
+# Both builds are laid out whole. For a machine whose memory cannot route the large build whole,
+# LAYOUT_REDUCED=1 lays it out with its two walkers and 16-entry walk cache and the small build's
+# micro-TLBs and shared TLB, in a folder of its own.
 LAYOUT_REDUCED ?=
 LAYOUT_SIZES_small :=
 LAYOUT_SIZES_large := $(if $(LAYOUT_REDUCED),BG_MACROS=fakeram_32x46 \
   VERILOG_TOP_PARAMS="UTLB_ENTRIES 4 STLB_SETS 32 STLB_WAYS 4 WC_ENTRIES 16 NUM_WALKERS 2")
-LAYOUT_HOME = $(CURDIR)/$(BUILD_DIR)/orfs/$*-layout
+LAYOUT_HOME = $(CURDIR)/$(BUILD_DIR)/orfs/$*$(if $(LAYOUT_REDUCED),-reduced)-layout
 ORFS_LAYOUT = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/$*/config.mk \
   WORK_HOME=$(LAYOUT_HOME) NUM_CORES=$(NUM_CORES) $(LAYOUT_SIZES_$*)
 

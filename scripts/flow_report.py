@@ -23,6 +23,8 @@ SCRIPT_LINES = {
     "fail": re.compile(r"^BG_FAIL (.*)$"),
 }
 CELLS = re.compile(r"^\s*([0-9]+)\s+\S+\s+cells$")
+USAGE_HEADER = re.compile(r"^Cell type report:")
+USAGE_ROW = re.compile(r"^\s+([A-Za-z][A-Za-z -]*?)\s+([0-9]+)\s+[0-9.]+$")
 CHIP_AREA = re.compile(rf"^\s*Chip area for module '\\bg_tlb_top': {NUMBER}$")
 
 
@@ -95,6 +97,30 @@ def synthesis_timing_figures(logs):
     return rows, [match.group(1) for match in groups["fail"]]
 
 
+def cell_usage(logs):
+    """Cell counts by type from the last cell type report of the final report."""
+    log = logs / "6_report.log"
+    lines = read(log)
+    starts = [index for index, line in enumerate(lines) if USAGE_HEADER.match(line)]
+    if not starts:
+        raise ReportError(f"no cell type report in {log}")
+    counts = {}
+    for line in lines[starts[-1] + 1:]:
+        match = USAGE_ROW.match(line)
+        if not match:
+            break
+        counts[match.group(1)] = int(match.group(2))
+    if "Total" not in counts:
+        raise ReportError(f"cell type report without a total in {log}")
+
+    # The report leaves out a type that has no instance.
+    repair = counts.get("Timing Repair Buffer", 0)
+    return [
+        ("cells after layout", f"{counts['Total']:,}"),
+        ("timing repair buffers", f"{repair:,}"),
+    ]
+
+
 def layout_figures(logs):
     log = logs / "bg_timing_final.log"
     groups = script_lines(log)
@@ -118,6 +144,7 @@ def layout_figures(logs):
         ("core utilization", f"{float(utilization):.1f} %"),
         ("die", f"{float(width):.2f} x {float(height):.2f} um, {float(die_area):,.1f} um2"),
     ]
+    rows += cell_usage(logs)
     return rows, [match.group(1) for match in groups["fail"]]
 
 
