@@ -840,7 +840,6 @@ class BgTopEnv(uvm_env):
         self.qreq_n = 1
         self.trace = int(os.environ.get("BG_TRACE", "0"))
         self.miss_counters: Optional[MissCounters] = None
-        self.monitors.append(feed_model)
 
     # SET-UP
     async def start(self, image_words=None, error_words=None, latency=(20, 20), seed=0,
@@ -848,7 +847,7 @@ class BgTopEnv(uvm_env):
         dut = self.dut
         self.history.base = dict(image_words or {})
         self.history.error_words = set(error_words or ())
-        self.ram = PageTableRam(dut, dut.clk, dut.rst_n, seed=seed, snapshot=self.snapshot_reads)
+        self.ram = self.page_table_memory(seed)
         self.ram.set_latency(*latency)
         self.ram.set_order(out_of_order, r_gap)
         self.scoreboard.latency_bound = self.response_bound(latency[1])
@@ -866,6 +865,10 @@ class BgTopEnv(uvm_env):
         cocotb.start_soon(self.cycle_loop())
         while self.in_reset:
             await RisingEdge(dut.clk)
+
+    def page_table_memory(self, seed) -> PageTableRam:
+        return PageTableRam(self.dut, self.dut.clk, self.dut.rst_n, seed=seed,
+                            snapshot=self.snapshot_reads)
 
     def count_misses(self) -> MissCounters:
         """Count walks per page and satp and lookups per request from this cycle on."""
@@ -981,6 +984,7 @@ class BgTopEnv(uvm_env):
             if self.in_reset and self.reset_starts and cycle > self.reset_starts[-1]:
                 self.check_reset_outputs(seen, cycle)
             self.check_axi(seen, cycle)
+            feed_model(self, seen, cycle)
             for monitor in list(self.monitors):
                 monitor(self, seen, cycle)
             for agent in self.fences:
@@ -1001,14 +1005,14 @@ class BgTopEnv(uvm_env):
             f"done {seen['fence_done']}")
 
     # PROTOCOL CHECKS
-    def check_reset_outputs(self, seen, cycle):
+    def check_reset_outputs(self, seen, cycle, where="during reset"):
         sb = self.scoreboard
         for name in ("req_ready", "fence_ready", "rsp_valid", "fence_done"):
             if any(seen[name]):
-                sb.error(f"cycle {cycle}: {name} {seen[name]} during reset")
+                sb.error(f"cycle {cycle}: {name} {seen[name]} {where}")
         for name in ("arvalid", "qaccept_n", "qdeny"):
             if seen[name]:
-                sb.error(f"cycle {cycle}: {name} high during reset")
+                sb.error(f"cycle {cycle}: {name} high {where}")
 
     def check_axi(self, seen, cycle):
         sb = self.scoreboard

@@ -9,7 +9,6 @@ import pyuvm
 from bg_top_tb import NUM_HARTS, NUM_PORTS, metric
 from fence_tests import (FenceBase, FenceEnv, asid_of, bank_vaddr, global_vaddr, small_vaddr,
                          standard_setup)
-from reset_tests import feed_model, share_slack
 from top_tests import Traffic, current_build
 
 CASES = json.loads((Path(__file__).resolve().parents[1] / "tests" / "cases" /
@@ -20,28 +19,15 @@ STLB_HIT = 3        # first shared-TLB hit answers in this cycle
 LEAF_SETTLE = 20    # cycles for every walk's leaf to reach the shared TLB
 
 
-# ENVIRONMENT
-class OrderEnv(FenceEnv):
-    """Fence environment that feeds the scoreboard each cycle's responses and satp values."""
-
-    def __init__(self, name, parent):
-        super().__init__(name, parent)
-        self.monitors.append(feed_model)
-
-
 class OrderBase(FenceBase):
     def build_phase(self):
-        self.env = OrderEnv("env", self)
+        self.env = FenceEnv("env", self)
         self.build = current_build()
         self.settings = CASES.get(type(self).__name__, {})
         self.sets = self.build.stlb_sets
         self.tags = count(1)
         self.tables = None
         self.spaces = None
-
-    async def begin(self, words, satp, latency=20, seed=0):
-        await super().begin(words, satp, latency, seed)
-        self.env.scoreboard.share_slack = share_slack(latency)
 
     def final_showing(self, record):
         """First cycle of the unbroken run of valid cycles that ended in the handshake."""

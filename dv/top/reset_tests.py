@@ -4,14 +4,11 @@ from collections import Counter
 from itertools import count
 from pathlib import Path
 
-import cocotb
 import pyuvm
-from cocotb.clock import Clock
-from cocotb.triggers import RisingEdge
 
 from bg_model import sv39
 from bg_model.sv39 import PRIV_M, PTE_G, PTE_R, PTE_V, PTE_X
-from bg_top_tb import CLOCK_NS, NUM_HARTS, NUM_PORTS, PageTableRam, metric
+from bg_top_tb import NUM_HARTS, NUM_PORTS, PageTableRam, metric, share_slack
 from coverage_tests import HeldArEnv
 from fence_tests import (FORMS, OPEN_AFTER_RESET, PPN_FIELD, FenceBase, asid_of, small_vaddr,
                          standard_setup)
@@ -60,27 +57,6 @@ class ResetMemory(PageTableRam):
             part.assert_reset(state)
 
 
-# MODEL FEED
-def feed_model(bench, seen, cycle):
-    """Hand the scoreboard each cycle's responses and live satp values, for the rules on
-    answers while a fence runs and on translations shared between harts."""
-    sb = bench.scoreboard
-    if bench.in_reset:
-        sb.shown.clear()
-        return
-    for port in range(NUM_PORTS):
-        sb.observe(port, cycle, seen["rsp_valid"][port], seen["rsp_paddr"][port],
-                   seen["rsp_fault"][port])
-    for hart in range(NUM_HARTS):
-        sb.note_satp(hart, cycle, bench.satp[hart])
-
-
-def share_slack(latency_high):
-    # A leaf read is cached at its R beat, up to the memory latency later, and a beat may
-    # wait a few cycles for an older one.
-    return latency_high + 4
-
-
 # ENVIRONMENT
 class ResetEnv(HeldArEnv):
     """Environment with a memory reset at the reset edge or at the fall of rst_n, early
@@ -99,32 +75,15 @@ class ResetEnv(HeldArEnv):
         self.ar_before_reset = False
         self.reset_transfers = 0
 
-    async def start(self, image_words=None, error_words=None, latency=(20, 20), seed=0,
-                    reset_cycles=5, out_of_order=False, r_gap=0.0):
-        dut = self.dut
-        self.history.base = dict(image_words or {})
-        self.history.error_words = set(error_words or ())
-        self.ram = ResetMemory(dut, dut.clk, seed=seed, snapshot=self.snapshot_reads)
-        self.ram.hold(True)
-        self.ram.set_latency(*latency)
-        self.ram.set_order(out_of_order, r_gap)
-        self.scoreboard.latency_bound = self.response_bound(latency[1])
-        self.ram.load(self.history.base)
-        self.ram.error_words = self.history.error_words
+    def page_table_memory(self, seed) -> ResetMemory:
+        memory = ResetMemory(self.dut, self.dut.clk, seed=seed, snapshot=self.snapshot_reads)
+        memory.hold(True)
+        return memory
+
+    async def start(self, *args, **kwargs):
         self.cycle_hooks.append(self.reset_hook)
         self.monitors.append(self.reset_monitor)
-        self.monitors.append(feed_model)
-        self.scoreboard.share_slack = share_slack(latency[1])
-        self.apply_inputs(initial=True)
-        dut.rst_n.value = 0
-        dut.clk.value = 0
-        self.clock = Clock(dut.clk, CLOCK_NS, unit="ns")
-        self.clock.start(start_high=False)
-        self.reset_window = (1, 1 + reset_cycles)
-        self.reset_starts.append(0)
-        cocotb.start_soon(self.cycle_loop())
-        while self.in_reset:
-            await RisingEdge(dut.clk)
+        await super().start(*args, **kwargs)
 
     # RESET SIDE EFFECTS
     def reset_hook(self, bench, cycle):
@@ -194,12 +153,7 @@ class ResetEnv(HeldArEnv):
 
         # Every output but qactive is a flop that took the reset at the last reset edge
         if not self.in_reset and cycle == self.reset_ends[-1]:
-            for name in ("req_ready", "fence_ready", "rsp_valid", "fence_done"):
-                if any(seen[name]):
-                    sb.error(f"cycle {cycle}: {name} {seen[name]} in the first cycle after reset")
-            for name in ("arvalid", "qaccept_n", "qdeny"):
-                if seen[name]:
-                    sb.error(f"cycle {cycle}: {name} high in the first cycle after reset")
+            self.check_reset_outputs(seen, cycle, "in the first cycle after reset")
 
     def check_reset_cycle(self, seen, cycle):
         """Every ready and valid output is low in each reset cycle, so nothing is transferred
