@@ -738,9 +738,10 @@ user coverage, and the script reads the counts from the merged database.
    * - Points
      - Hit when
    * - ``cp_fence_h<hart>_<form>_<state>`` (32)
-     - a fence of each form (global, ASID, vaddr, vaddr and ASID) from each hart is accepted
-       while some walker is in each state: AR held, read outstanding, leaf held for its
-       shared-TLB write, or idle (no walker busy). An AR counts as held until the
+     - a fence of each form (``global``, ``asid``, ``vaddr``, ``vaddr_asid``) from each hart
+       is accepted while some walker is in each state: AR held (``ar_held``), read
+       outstanding (``read``), leaf held by its walker until its shared-TLB write
+       (``leaf_held``), or idle with no walker busy (``idle``). An AR counts as held until the
        subordinate takes it, also while it waits in the AXI port's register.
    * - ``cp_fence_both_harts``
      - fences of both harts run at once

@@ -78,7 +78,7 @@ module bg_cover
 
   localparam int unsigned STATE_AR_HELD = 0;
   localparam int unsigned STATE_READ_OUTSTANDING = 1;
-  localparam int unsigned STATE_INSTALL_BUFFERED = 2;
+  localparam int unsigned STATE_LEAF_HELD = 2;
   localparam int unsigned STATE_IDLE = 3;
 
   localparam int unsigned CAUSE_RESERVED = 0;
@@ -95,7 +95,7 @@ module bg_cover
   // it, because the small build never holds one inside the walker.
   logic [NUM_WALKERS-1:0] ar_held;
   logic [NUM_WALKERS-1:0] read_outstanding;
-  logic [NUM_WALKERS-1:0] install_held;
+  logic [NUM_WALKERS-1:0] leaf_held;
   logic [WALK_STATES-1:0] walk_state;
 
   for (genvar walker = 0; walker < NUM_WALKERS; walker++) begin : g_walker
@@ -106,12 +106,12 @@ module bg_cover
         (walker_ar_pending[walker] || (walker_read_outstanding[walker] && on_bus));
     assign read_outstanding[walker] = walker_active[walker] && walker_read_outstanding[walker] &&
         !on_bus;
-    assign install_held[walker] = walker_active[walker] && walker_install_pending[walker];
+    assign leaf_held[walker] = walker_active[walker] && walker_install_pending[walker];
   end
 
   assign walk_state[STATE_AR_HELD]          = |ar_held;
   assign walk_state[STATE_READ_OUTSTANDING] = |read_outstanding;
-  assign walk_state[STATE_INSTALL_BUFFERED] = |install_held;
+  assign walk_state[STATE_LEAF_HELD]        = |leaf_held;
   assign walk_state[STATE_IDLE]             = !(|walker_busy);
 
   // FENCE FORM AGAINST WALK STATE
@@ -221,9 +221,8 @@ module bg_cover
   cp_fence_h0_global_read :
   cover property (@(posedge clk) disable iff (!rst_n)
       fence_case[0][FORM_GLOBAL][STATE_READ_OUTSTANDING]);
-  cp_fence_h0_global_install :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      fence_case[0][FORM_GLOBAL][STATE_INSTALL_BUFFERED]);
+  cp_fence_h0_global_leaf_held :
+  cover property (@(posedge clk) disable iff (!rst_n) fence_case[0][FORM_GLOBAL][STATE_LEAF_HELD]);
   cp_fence_h0_global_idle :
   cover property (@(posedge clk) disable iff (!rst_n) fence_case[0][FORM_GLOBAL][STATE_IDLE]);
   cp_fence_h0_asid_ar_held :
@@ -231,9 +230,8 @@ module bg_cover
   cp_fence_h0_asid_read :
   cover property (@(posedge clk) disable iff (!rst_n)
       fence_case[0][FORM_ASID][STATE_READ_OUTSTANDING]);
-  cp_fence_h0_asid_install :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      fence_case[0][FORM_ASID][STATE_INSTALL_BUFFERED]);
+  cp_fence_h0_asid_leaf_held :
+  cover property (@(posedge clk) disable iff (!rst_n) fence_case[0][FORM_ASID][STATE_LEAF_HELD]);
   cp_fence_h0_asid_idle :
   cover property (@(posedge clk) disable iff (!rst_n) fence_case[0][FORM_ASID][STATE_IDLE]);
   cp_fence_h0_vaddr_ar_held :
@@ -241,9 +239,8 @@ module bg_cover
   cp_fence_h0_vaddr_read :
   cover property (@(posedge clk) disable iff (!rst_n)
       fence_case[0][FORM_VADDR][STATE_READ_OUTSTANDING]);
-  cp_fence_h0_vaddr_install :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      fence_case[0][FORM_VADDR][STATE_INSTALL_BUFFERED]);
+  cp_fence_h0_vaddr_leaf_held :
+  cover property (@(posedge clk) disable iff (!rst_n) fence_case[0][FORM_VADDR][STATE_LEAF_HELD]);
   cp_fence_h0_vaddr_idle :
   cover property (@(posedge clk) disable iff (!rst_n) fence_case[0][FORM_VADDR][STATE_IDLE]);
   cp_fence_h0_vaddr_asid_ar_held :
@@ -252,9 +249,9 @@ module bg_cover
   cp_fence_h0_vaddr_asid_read :
   cover property (@(posedge clk) disable iff (!rst_n)
       fence_case[0][FORM_VADDR_ASID][STATE_READ_OUTSTANDING]);
-  cp_fence_h0_vaddr_asid_install :
+  cp_fence_h0_vaddr_asid_leaf_held :
   cover property (@(posedge clk) disable iff (!rst_n)
-      fence_case[0][FORM_VADDR_ASID][STATE_INSTALL_BUFFERED]);
+      fence_case[0][FORM_VADDR_ASID][STATE_LEAF_HELD]);
   cp_fence_h0_vaddr_asid_idle :
   cover property (@(posedge clk) disable iff (!rst_n) fence_case[0][FORM_VADDR_ASID][STATE_IDLE]);
 
@@ -263,9 +260,8 @@ module bg_cover
   cp_fence_h1_global_read :
   cover property (@(posedge clk) disable iff (!rst_n)
       fence_case[1][FORM_GLOBAL][STATE_READ_OUTSTANDING]);
-  cp_fence_h1_global_install :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      fence_case[1][FORM_GLOBAL][STATE_INSTALL_BUFFERED]);
+  cp_fence_h1_global_leaf_held :
+  cover property (@(posedge clk) disable iff (!rst_n) fence_case[1][FORM_GLOBAL][STATE_LEAF_HELD]);
   cp_fence_h1_global_idle :
   cover property (@(posedge clk) disable iff (!rst_n) fence_case[1][FORM_GLOBAL][STATE_IDLE]);
   cp_fence_h1_asid_ar_held :
@@ -273,9 +269,8 @@ module bg_cover
   cp_fence_h1_asid_read :
   cover property (@(posedge clk) disable iff (!rst_n)
       fence_case[1][FORM_ASID][STATE_READ_OUTSTANDING]);
-  cp_fence_h1_asid_install :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      fence_case[1][FORM_ASID][STATE_INSTALL_BUFFERED]);
+  cp_fence_h1_asid_leaf_held :
+  cover property (@(posedge clk) disable iff (!rst_n) fence_case[1][FORM_ASID][STATE_LEAF_HELD]);
   cp_fence_h1_asid_idle :
   cover property (@(posedge clk) disable iff (!rst_n) fence_case[1][FORM_ASID][STATE_IDLE]);
   cp_fence_h1_vaddr_ar_held :
@@ -283,9 +278,8 @@ module bg_cover
   cp_fence_h1_vaddr_read :
   cover property (@(posedge clk) disable iff (!rst_n)
       fence_case[1][FORM_VADDR][STATE_READ_OUTSTANDING]);
-  cp_fence_h1_vaddr_install :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      fence_case[1][FORM_VADDR][STATE_INSTALL_BUFFERED]);
+  cp_fence_h1_vaddr_leaf_held :
+  cover property (@(posedge clk) disable iff (!rst_n) fence_case[1][FORM_VADDR][STATE_LEAF_HELD]);
   cp_fence_h1_vaddr_idle :
   cover property (@(posedge clk) disable iff (!rst_n) fence_case[1][FORM_VADDR][STATE_IDLE]);
   cp_fence_h1_vaddr_asid_ar_held :
@@ -294,9 +288,9 @@ module bg_cover
   cp_fence_h1_vaddr_asid_read :
   cover property (@(posedge clk) disable iff (!rst_n)
       fence_case[1][FORM_VADDR_ASID][STATE_READ_OUTSTANDING]);
-  cp_fence_h1_vaddr_asid_install :
+  cp_fence_h1_vaddr_asid_leaf_held :
   cover property (@(posedge clk) disable iff (!rst_n)
-      fence_case[1][FORM_VADDR_ASID][STATE_INSTALL_BUFFERED]);
+      fence_case[1][FORM_VADDR_ASID][STATE_LEAF_HELD]);
   cp_fence_h1_vaddr_asid_idle :
   cover property (@(posedge clk) disable iff (!rst_n) fence_case[1][FORM_VADDR_ASID][STATE_IDLE]);
 
