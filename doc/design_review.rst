@@ -8,7 +8,9 @@ read-through of the translation-path RTL added the cases marked T1 to T4. The ch
 hands a walk's result to equal misses, holds each leaf in its walker until its shared-TLB
 write and gates the handshake outputs in reset was reviewed in the same way (M1 to M8), and
 the tests written for it found M9 and M10 in the interface note. Every row below held for the
-plan, the interface note or the RTL as it stood, and it was changed as stated.
+plan, the interface note or the RTL as it stood, and it was changed as stated. The plan is the
+microarchitecture note (Bluegrass-TLB microarchitecture), which now states every fix below that
+names the plan.
 
 Top-level tests are the cocotb tests in ``dv/top``, run on both builds by ``make test``. Unit
 tests are in ``dv/unit``. The Murphi models are in ``model`` and run by ``make model``.
