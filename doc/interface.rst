@@ -47,6 +47,21 @@ presented in the first cycle after reset is handled normally. It is accepted as 
 ``req_ready`` (or ``fence_ready``) is high, which is at most five cycles after reset ends when
 ``qreq_n`` is high.
 
+The flow times every port against ``clk`` with the budgets below. Each is the delay outside
+the block, from the launching clock edge to an input or from an output to the capturing flop,
+so the logic around the block must stay within them.
+
+==================== ====================================== ===============================
+Budget               Ports                                  Value
+==================== ====================================== ===============================
+maximum input delay  every input but ``clk`` and ``qreq_n`` 900 ps (0.3 of the period)
+minimum input delay  every input but ``clk`` and ``qreq_n`` 250 ps
+maximum output delay every output                           900 ps (0.3 of the period)
+minimum output delay every output                           50 ps
+input delay          ``qreq_n``                             none, asynchronous (through the
+                                                            two-flop synchronizer)
+==================== ====================================== ===============================
+
 Ports
 -----
 
@@ -251,17 +266,8 @@ A request that finds every walker busy with other pages waits for one. With four
 pages missed in one cycle, the requests beyond the number of walkers therefore answer one or
 more walks later.
 
-``LatencyTest`` (``make test``) measured these walk latencies:
-
-=============================================== ================= =================
-Case                                            small             large
-=============================================== ================= =================
-uncontended                                     66                66
-four ports in one cycle, requests that find a   66                67
-walker or an equal walk
-four different pages in one cycle, each         66, 134, 202, 249 66, 67, 134, 135
-response
-=============================================== ================= =================
+Such a request has no latency limit of its own beyond the bound below. The latencies that
+``LatencyTest`` measures in each build are given in Verification.
 
 On micro-TLB hits, with ``rsp_ready`` held high, every port takes one request per cycle.
 

@@ -120,6 +120,31 @@ environment variable ``BG_SEEDS`` (comma-separated) when it is set, and
 ``dv/tests/cases/regression.json`` lists the ten seeds of each that ``make coverage`` runs on
 both builds.
 
+Walk latency
+~~~~~~~~~~~~
+
+``LatencyTest`` gave these walk latencies on both builds with ``make test``, in cycles from the
+presentation of the request, with the 20-cycle memory of the interface note. The test fails when
+a request of the first two rows, or one of the first ``NUM_WALKERS`` responses of the last row,
+takes more than 70 cycles. The later responses of the last row have no limit of their own
+beyond the response bound.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - small
+     - large
+   * - uncontended
+     - 66
+     - 66
+   * - four ports missing in one cycle, requests that find a walker or an equal walk
+     - 66
+     - 67
+   * - four different pages missed in one cycle, each response
+     - 66, 134, 181, 228
+     - 66, 67, 114, 115
+
 Reset and ordering checks
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -224,9 +249,10 @@ Miss tests
 Formal proofs
 -------------
 
-``make formal`` runs every SymbiYosys job in ``dv/formal``, one make target per job
-(``formal-port`` and so on), and fails unless sby leaves a PASS result. An undecided or
-timed-out proof fails. Each job proves the immediate assertions under ``FORMAL`` in the bound
+Every SymbiYosys job in ``dv/formal`` has a make target of its own (``formal-port`` and so
+on), which fails unless sby leaves a PASS result. An undecided or timed-out proof fails.
+``make formal`` runs every job but four in CI, and ``make formal-extra`` runs those four (see
+below the table). Each job proves the immediate assertions under ``FORMAL`` in the bound
 checkers of its units, and every one of those properties is also a concurrent assertion that
 Verilator checks in every simulation. Unit jobs wrap the unit in a harness (``bg_*_formal``)
 whose assumptions hold its neighbours to their documented interface rules, and the top-level
@@ -654,7 +680,7 @@ that the testbench samples live nets. Each port then sends the first 16 requests
 again, which checks that the block translates after the exit. These are not counted in the read
 fraction.
 
-``make test`` gave these figures, and both builds passed every idle check.
+``make test`` gave these figures on the current RTL, and both builds passed every idle check.
 
 .. list-table::
    :header-rows: 1
@@ -689,9 +715,10 @@ read again on 30 of the 32 timer ticks in the small build and 26 in the large on
 of a global page by one hart invalidated the other hart's copy, because the identical-install
 compare included the ASID field. The compare now ignores the ASID of two global entries (see
 Match rule in Bluegrass-TLB microarchitecture), and each of those leaves is read once by each
-hart. The remaining repeated reads are of array pages in the small build (9 for hart 0 and 6
-for hart 1 in the second pass), whose shared TLB holds 128 entries, fewer than the two harts'
-arrays alone.
+hart. The remaining repeated reads are all in the small build, whose shared TLB holds 128
+entries, fewer than the two harts' arrays alone. Nine array pages of hart 0 and 6 of hart 1 are
+read again in the second pass, and hart 0's upper stack page and its per-CPU page are each read
+once more.
 
 Coverage
 --------
@@ -769,8 +796,9 @@ user coverage, and the script reads the counts from the merged database.
 Results
 ~~~~~~~
 
-We ran ``make coverage JOBS=4`` on 8 cores that a layout run and other builds were also using.
-It took 1,053 s of wall time, every simulation passed, and the target passed.
+These are the figures of ``make coverage`` on the current RTL, as the README (Bluegrass-TLB,
+Measured results) gives them. They were not taken again for this note, and the merged figures
+of that run are not recorded.
 
 .. list-table::
    :header-rows: 1
@@ -778,24 +806,15 @@ It took 1,053 s of wall time, every simulation passed, and the target passed.
    * - Figure
      - small
      - large
-     - merged
    * - lines
-     - 847/854 (99.2 %)
-     - 854/861 (99.2 %)
-     - 854/861 (99.2 %)
+     - 836/843 (99.2 %)
+     - 843/850 (99.2 %)
    * - branches
-     - 351/352 (99.7 %)
-     - 356/356 (100.0 %)
-     - 356/356 (100.0 %)
+     - 351/351 (100.0 %)
+     - 355/355 (100.0 %)
    * - cover points hit
      - 69 of 69
      - 70 of 70
-     - 70 of 70
-
-The one branch missed in the small build is the else arm of the scan age update in
-``bg_stlb``. It is taken when a vaddr scan step that has already waited one cycle is held back
-again by an install in stage 1, and no run of the small build puts an install in stage 1 in the
-cycle after a scan step has waited behind a lookup.
 
 Known limits of the figures:
 
@@ -831,6 +850,7 @@ Not yet done
   ``make gates-routed LAYOUT_REDUCED=1`` then checks that netlist at the same sizes.
 - Every gate-level run is zero-delay. No SDF is annotated, so timing rests on the flow's
   static timing analysis alone.
-- The response bound is proved in pieces at one walker only, and the bound properties of the
-  ``*_bound`` jobs sit in the formal harnesses without a concurrent twin in a bound checker.
-  Simulation checks the interface's end-to-end bound in every top-level test.
+- The response bound is proved in pieces at one walker only. At two walkers and the build
+  sizes it is checked in simulation only, by the concurrent twins of the bound properties
+  (see Simulation twins, where two of them run in the small build only) and by the
+  interface's end-to-end bound in every top-level test.
