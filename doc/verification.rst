@@ -299,7 +299,7 @@ The properties fall into four groups:
        until it is written or dropped, and written within 11 cycles of its first offer
      - prove, smtbmc yices
      - unbounded (k-induction, k = 8)
-     - PASS, 105 s
+     - PASS, 77 s
    * - ``stlb_walkers``
      - ``bg_stlb``, SRAM as flops
      - 2 sets x 2 ways, 2 walkers
@@ -374,7 +374,7 @@ The properties fall into four groups:
        properties
      - prove, smtbmc yices
      - unbounded (k-induction, k = 3)
-     - PASS, 10 s
+     - PASS, 8 s
    * - ``port_bound``
      - ``bg_port`` with ``bg_utlb``
      - 4 micro-TLB entries, queue of 2
@@ -390,15 +390,16 @@ outside CI. Every invariant keeps a proof in ``make formal``: fence order in ``p
 the response bound in ``miss_tracker`` and the four ``*_bound`` jobs.
 
 The times above were taken one job at a time, or two at a time, with ``make formal-<job>`` on
-a machine with a load average of 15 to 23 on 8 cores. While the jobs were written, one-line
-faults were planted in scratch copies of each unit and run against its job. Each gave a
-counterexample, apart from a removed overlap invalidation in the shared TLB, which left the
-``stlb`` job undecided at depth 8 and so still failed it. A planted fault that gave the held
-leaf the R data's fault and leaf failed ``ptw`` at step 4. With the install write bound set to
-10 cycles, a BMC run of the ``stlb_walkers`` harness (depth 14) gave a counterexample at step
-12, so 11 cycles is exact for two walkers. The install write bound counts from the first offer
-and is held while a fence runs in the shared TLB, which never happens in the block because no
-walk starts while a fence runs.
+a machine with a load average of 15 to 23 on 8 cores. The ``stlb`` and ``miss_tracker_bound``
+times were taken again on the current RTL, the two jobs side by side at a load average of
+about 9. While the jobs were written, one-line faults were planted in scratch copies of each
+unit and run against its job. Each gave a counterexample, apart from a removed overlap
+invalidation in the shared TLB, which left the ``stlb`` job undecided at depth 8 and so still
+failed it. A planted fault that gave the held leaf the R data's fault and leaf failed ``ptw``
+at step 4. With the install write bound set to 10 cycles, a BMC run of the ``stlb_walkers``
+harness (depth 14) gave a counterexample at step 12, so 11 cycles is exact for two walkers.
+The install write bound counts from the first offer and is held while a fence runs in the
+shared TLB, which never happens in the block because no walk starts while a fence runs.
 
 Response bound
 ~~~~~~~~~~~~~~
