@@ -355,85 +355,85 @@ module bg_stlb_checker
 
 `else
 
+  default clocking @(posedge clk);
+  endclocking
+
+  // Random initial state can show a clock edge at time zero, before reset is applied.
+  default disable iff (!rst_n || ($time == 0));
+
   // LOOKUP HANDSHAKE
   a_one_grant :
-  assert property (@(posedge clk) disable iff (!rst_n || ($time == 0)) $onehot0(req_grant));
+  assert property ($onehot0(req_grant));
 
   a_grant_requested :
-  assert property (@(posedge clk) disable iff (!rst_n || ($time == 0)) (req_grant & ~req_valid) == '0);
+  assert property ((req_grant & ~req_valid) == '0);
 
   a_rsp_after_grant :
-  assert property (@(posedge clk) disable iff (!rst_n || ($time == 0)) rsp_valid == granted_q);
+  assert property (rsp_valid == granted_q);
 
   a_rsp_port :
-  assert property (@(posedge clk) disable iff (!rst_n || ($time == 0)) rsp_valid |-> rsp_port == granted_port_q);
+  assert property (rsp_valid |-> rsp_port == granted_port_q);
 
   a_hit_with_rsp :
-  assert property (@(posedge clk) disable iff (!rst_n || ($time == 0)) rsp_hit |-> rsp_valid);
+  assert property (rsp_hit |-> rsp_valid);
 
   // NO MULTI-HIT
   a_single_match :
-  assert property (@(posedge clk) disable iff (!rst_n || ($time == 0)) rsp_valid |-> $onehot0(
-      way_match
-  ));
+  assert property (rsp_valid |-> $onehot0(way_match));
 
   a_single_hart_match :
-  assert property (@(posedge clk) disable iff (!rst_n || ($time == 0)) rsp_valid |-> $onehot0(
-      way_mine
-  ));
+  assert property (rsp_valid |-> $onehot0(way_mine));
 
   a_no_overlap_in_set :
-  assert property (@(posedge clk) disable iff (!rst_n || ($time == 0)) !set_overlap);
+  assert property (!set_overlap);
 
   a_no_overlap_held :
-  assert property (@(posedge clk) disable iff (!rst_n || ($time == 0)) !held_overlap);
+  assert property (!held_overlap);
 
   // FENCE ORDER
   a_no_stale_hit :
-  assert property (@(posedge clk) disable iff (!rst_n || ($time == 0)) !stale_hit);
+  assert property (!stale_hit);
 
   a_no_stale_after_done :
-  assert property (@(posedge clk) disable iff (!rst_n || ($time == 0)) stale_after_done == '0);
+  assert property (stale_after_done == '0);
 
   a_superpage_flag :
-  assert property (@(posedge clk) disable iff (!rst_n || ($time == 0)) !flag_missing);
+  assert property (!flag_missing);
 
   a_read_matches_writes :
-  assert property (@(posedge clk) disable iff (!rst_n || ($time == 0)) !shadow_mismatch);
+  assert property (!shadow_mismatch);
 
   // INSTALLS AND FENCES
   a_write_has_install :
-  assert property (@(posedge clk) disable iff (!rst_n || ($time == 0)) !write_without_token);
+  assert property (!write_without_token);
 
   a_write_is_install :
-  assert property (@(posedge clk) disable iff (!rst_n || ($time == 0)) !write_wrong_leaf);
+  assert property (!write_wrong_leaf);
 
   a_ready_is_write :
-  assert property (@(posedge clk) disable iff (!rst_n || ($time == 0)) !ready_without_write);
+  assert property (!ready_without_write);
 
   a_no_write_at_accept :
-  assert property (@(posedge clk) disable iff (!rst_n || ($time == 0)) accept_any |-> !sram_write);
+  assert property (accept_any |-> !sram_write);
 
   a_install_held :
-  assert property (@(posedge clk) disable iff (!rst_n || ($time == 0)) !install_unstable);
+  assert property (!install_unstable);
 
   a_install_written_in_time :
-  assert property (@(posedge clk) disable iff (!rst_n || ($time == 0)) !install_late);
+  assert property (!install_late);
 
   a_done_for_running_fence :
-  assert property (@(posedge clk) disable iff (!rst_n || ($time == 0)) !done_unexpected);
+  assert property (!done_unexpected);
 
   // SRAM ACTIVITY
   a_read_on_work :
-  assert property (@(posedge clk) disable iff (!rst_n || ($time == 0))
-      sram_read |-> (|req_grant) || scan_request || (|install_valid));
+  assert property (sram_read |-> (|req_grant) || scan_request || (|install_valid));
 
   a_write_on_install :
-  assert property (@(posedge clk) disable iff (!rst_n || ($time == 0)) sram_write |-> install_in_stage1);
+  assert property (sram_write |-> install_in_stage1);
 
   a_idle_sram :
-  assert property (@(posedge clk) disable iff (!rst_n || ($time == 0))
-      !(|req_valid) && !busy && !(|install_valid) |-> !sram_enable);
+  assert property (!(|req_valid) && !busy && !(|install_valid) |-> !sram_enable);
 
 `endif
 
