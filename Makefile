@@ -154,7 +154,9 @@ GATES_ROUTED_TARGETS := $(addprefix gates-routed-,$(BUILDS))
 GATES_JOBS ?= 2
 GATES_SIZES_small := small
 GATES_SIZES_large := $(if $(LAYOUT_REDUCED),large-layout,large)
-GATES = $(PYTHON) dv/gates/run_gates.py $* --flow-home $(FLOW_HOME) --jobs $(GATES_JOBS)
+GATES_CHECK ?= all
+GATES = $(PYTHON) dv/gates/run_gates.py $* --flow-home $(FLOW_HOME) --jobs $(GATES_JOBS) \
+  --check $(GATES_CHECK)
 
 .PHONY: gates-routed $(GATES_ROUTED_TARGETS)
 

@@ -1,4 +1,4 @@
-// Starts the synthesized netlist from X and checks that reset leaves every control output known.
+// Starts the synthesized netlist from X and checks the control outputs as reset ends.
 `timescale 1ns / 1ps
 
 module bg_reset_x_tb;
@@ -11,6 +11,7 @@ module bg_reset_x_tb;
   localparam int SATP_WIDTH = 64;
   localparam int RESET_CYCLES = 4;
   localparam int CHECK_CYCLES = 16;
+  localparam int PRESENT_CYCLES = 4;
   localparam real HALF_PERIOD = 1.5;
 
   logic                             clk;
@@ -62,6 +63,7 @@ module bg_reset_x_tb;
   wire                              qactive;
 
   int                               errors = 0;
+  logic                             qreq_low;  // reset ends with qreq_n low (+qreq_low)
 
   bg_tlb_top dut (
       .clk            (clk),
@@ -133,8 +135,49 @@ module bg_reset_x_tb;
     end
   endtask
 
+  // STOPPED STATE CHECK
+  task automatic check_stopped(input string phase, input int cycle, input logic presented);
+    string names;
+
+    names = "";
+    if (req_ready !== '0) names = {names, " req_ready"};
+    if (rsp_valid !== '0) names = {names, " rsp_valid"};
+    if (fence_ready !== '0) names = {names, " fence_ready"};
+    if (fence_done !== '0) names = {names, " fence_done"};
+    if (m_axi_arvalid !== 1'b0) names = {names, " m_axi_arvalid"};
+    if (m_axi_rready !== 1'b1) names = {names, " m_axi_rready"};
+    if (qaccept_n !== 1'b0) names = {names, " qaccept_n"};
+    if (qdeny !== 1'b0) names = {names, " qdeny"};
+    if (qactive !== presented) names = {names, " qactive"};
+    if (names != "") begin
+      errors++;
+      $display("BG_GATES not stopped %s cycle %0d:%s", phase, cycle, names);
+    end
+  endtask
+
+  // RUN STATE CHECK
+  task automatic check_running(input string phase);
+    string names;
+
+    names = "";
+    if (req_ready !== '1) names = {names, " req_ready"};
+    if (rsp_valid !== '0) names = {names, " rsp_valid"};
+    if (fence_ready !== '1) names = {names, " fence_ready"};
+    if (fence_done !== '0) names = {names, " fence_done"};
+    if (m_axi_arvalid !== 1'b0) names = {names, " m_axi_arvalid"};
+    if (m_axi_rready !== 1'b1) names = {names, " m_axi_rready"};
+    if (qaccept_n !== 1'b1) names = {names, " qaccept_n"};
+    if (qdeny !== 1'b0) names = {names, " qdeny"};
+    if (qactive !== 1'b0) names = {names, " qactive"};
+    if (names != "") begin
+      errors++;
+      $display("BG_GATES not running %s:%s", phase, names);
+    end
+  endtask
+
   // STIMULUS
   initial begin
+    qreq_low = $test$plusargs("qreq_low");
     rst_n = 1'b0;
     req_valid = '0;
     req_vaddr = '0;
@@ -155,7 +198,8 @@ module bg_reset_x_tb;
     m_axi_rdata = '0;
     m_axi_rresp = '0;
     m_axi_rlast = 1'b0;
-    qreq_n = 1'b1;
+    qreq_n = !qreq_low;
+    $display("BG_GATES reset ends with qreq_n %b", qreq_n);
 
     // Flop outputs must still be unknown before the first edge, or the run did not start from X.
     // The handshake outputs are gated by rst_n, so the Q-Channel flops show it.
@@ -183,7 +227,30 @@ module bg_reset_x_tb;
       @(posedge clk);
       #(HALF_PERIOD);
       check_known("after reset", cycle);
+      if (qreq_low) check_stopped("after reset", cycle, 1'b0);
     end
+
+    // Stopped with requests and fences presented, then woken
+    if (qreq_low) begin
+      req_valid = '1;
+      fence_valid = '1;
+      for (int cycle = 1; cycle <= PRESENT_CYCLES; cycle++) begin
+        @(posedge clk);
+        #(HALF_PERIOD);
+        check_known("presented while stopped", cycle);
+        check_stopped("presented while stopped", cycle, 1'b1);
+      end
+
+      req_valid = '0;
+      fence_valid = '0;
+      qreq_n = 1'b1;
+      for (int cycle = 1; cycle <= CHECK_CYCLES; cycle++) begin
+        @(posedge clk);
+        #(HALF_PERIOD);
+        check_known("after qreq_n rose", cycle);
+      end
+    end
+    check_running(qreq_low ? "after qreq_n rose" : "after reset");
 
     $display("BG_GATES outputs req_ready %b rsp_valid %b fence_ready %b fence_done %b", req_ready,
              rsp_valid, fence_ready, fence_done);

@@ -27,6 +27,7 @@ MODULE = re.compile(r"^\s*module\s+([A-Za-z_][A-Za-z0-9_$]*)", re.MULTILINE)
 INSTANCE = re.compile(r"^\s*([A-Za-z_][A-Za-z0-9_$]*)\s+(?:\\\S+|[A-Za-z_][A-Za-z0-9_$]*)\s*\(",
                       re.MULTILINE)
 KEYWORDS = {"module", "else", "begin", "end", "assign", "always", "initial"}
+RESET_CASES = {"high": [], "low": ["+qreq_low"]}
 
 
 class PortsOnlyVerilator(Verilator):
@@ -164,7 +165,8 @@ def run_cocotb(sizes, flat, work, testcase, jobs):
 
 
 def run_reset_from_x(netlist, flow_home, work, cells):
-    """Icarus keeps every flop at X until reset, unlike Verilator."""
+    """Icarus keeps every flop at X until reset, unlike Verilator. Each level of qreq_n at
+    reset release gets its own run from X."""
     image = work / "reset_x.vvp"
     sources = [GATES_DIR / "bg_reset_x_tb.sv", netlist, *stdcell_models(flow_home, cells)]
     compile_log = work / "reset_x_compile.log"
@@ -172,15 +174,19 @@ def run_reset_from_x(netlist, flow_home, work, cells):
         result = subprocess.run(["iverilog", "-g2012", "-s", "bg_reset_x_tb", "-o", str(image),
                                  *map(str, sources)], stdout=log, stderr=subprocess.STDOUT)
     if result.returncode != 0:
-        return f"Icarus could not compile the netlist, see {compile_log}"
-    result = subprocess.run(["vvp", "-n", str(image)], capture_output=True, text=True)
-    (work / "reset_x.log").write_text(result.stdout + result.stderr)
-    lines = [line for line in result.stdout.splitlines() if line.startswith("BG_GATES")]
-    for line in lines:
-        print(line)
-    if result.returncode != 0 or "BG_GATES PASS" not in lines:
-        return "control outputs not known after reset from X"
-    return None
+        return [f"Icarus could not compile the netlist, see {compile_log}"]
+    failures = []
+    for level, plusargs in RESET_CASES.items():
+        result = subprocess.run(["vvp", "-n", str(image), *plusargs], capture_output=True,
+                                text=True)
+        (work / f"reset_x_qreq_{level}.log").write_text(result.stdout + result.stderr)
+        lines = [line for line in result.stdout.splitlines() if line.startswith("BG_GATES")]
+        for line in lines:
+            print(line)
+        if result.returncode != 0 or "BG_GATES PASS" not in lines:
+            failures.append(f"control outputs wrong or unknown after reset from X with "
+                            f"qreq_n {level}")
+    return failures
 
 
 def main():
@@ -193,6 +199,8 @@ def main():
     parser.add_argument("--test", default="LatencyTest")
     parser.add_argument("--sizes", help="testbench build settings, if not those of the build")
     parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--check", choices=["all", "reset", "test"], default="all",
+                        help="reset from X in Icarus, the top-level test, or both")
     args = parser.parse_args()
 
     if not args.netlist.is_file():
@@ -209,21 +217,26 @@ def main():
     failures = []
 
     # RESET FROM X
-    start = time.monotonic()
-    failure = run_reset_from_x(netlist, flow_home, work, cells)
-    print(f"BG_GATES {label} reset from X: {failure or 'pass'} "
-          f"({time.monotonic() - start:.0f} s)")
-    if failure:
-        failures.append(failure)
+    if args.check in ("all", "reset"):
+        start = time.monotonic()
+        reset_failures = run_reset_from_x(netlist, flow_home, work, cells)
+        print(f"BG_GATES {label} reset from X: {'; '.join(reset_failures) or 'pass'} "
+              f"({time.monotonic() - start:.0f} s)")
+        failures += reset_failures
+    else:
+        print(f"BG_GATES {label} reset from X: not run (--check {args.check})")
 
     # TOP-LEVEL TEST
-    start = time.monotonic()
-    flat = flatten(netlist, flow_home, work, cells)
-    failure = run_cocotb(args.sizes or args.build, flat, work, args.test, args.jobs)
-    print(f"BG_GATES {label} {args.test}: {failure or 'pass'} "
-          f"({time.monotonic() - start:.0f} s)")
-    if failure:
-        failures.append(failure)
+    if args.check in ("all", "test"):
+        start = time.monotonic()
+        flat = flatten(netlist, flow_home, work, cells)
+        failure = run_cocotb(args.sizes or args.build, flat, work, args.test, args.jobs)
+        print(f"BG_GATES {label} {args.test}: {failure or 'pass'} "
+              f"({time.monotonic() - start:.0f} s)")
+        if failure:
+            failures.append(failure)
+    else:
+        print(f"BG_GATES {label} {args.test}: not run (--check {args.check})")
 
     if failures:
         raise SystemExit(f"gate-level runs of the {label} netlist failed")
