@@ -830,9 +830,23 @@ Gate-level simulation
 
 ``make gates`` runs two checks on the netlist that ``make synth`` leaves for each build, at the
 build's own sizes. Icarus Verilog runs the netlist from X with the flow's cell models and our
-own macro models, and checks that every handshake and Q-Channel output is known at the end of a
-4-cycle reset and in each of the 16 cycles after it. Yosys then flattens the netlist against the
-cells' Liberty functions, and Verilator runs ``LatencyTest`` on it from random initial state.
+own macro models, once with ``qreq_n`` high as reset ends and once with it low. Each run checks
+that every handshake and Q-Channel output is known at the end of a 4-cycle reset and in each
+of the 16 cycles after it.
+
+With ``qreq_n`` low the block must stay stopped in each of those cycles, as the interface note
+specifies it: ``qaccept_n``, ``qdeny``, ``qactive`` and every ready and valid output low, and
+``m_axi_rready`` high. Requests on all four ports and fences from both harts are then presented
+for 4 cycles, in which ``qactive`` must be high and every other output must keep its stopped
+value. They are withdrawn as ``qreq_n`` rises, and the outputs must stay known for 16 more
+cycles.
+
+Both runs must end in the run state: ``qaccept_n`` and every ``req_ready`` and ``fence_ready``
+high, and ``qdeny``, ``qactive`` and every valid output low. ``GATES_CHECK=reset`` runs the two
+Icarus runs alone, and ``GATES_CHECK=test`` runs only the Verilator test.
+
+Yosys then flattens the netlist against the cells' Liberty functions, and Verilator runs
+``LatencyTest`` on it from random initial state.
 The testbench reads only the top-level ports there and no bound checker is bound, so the walk
 and lookup counters and the assertions are off.
 

@@ -98,7 +98,7 @@ make lint elab test coverage formal mutants
 | `model` | the two Murphi models with rumur (outside CI) |
 | `synth` | OpenROAD flow synthesis and slow-corner timing of each build, with `scripts/flow_report.py` (needs `FLOW_HOME`) |
 | `pnr` | the whole OpenROAD flow with timing at both corners and the flow report (needs `FLOW_HOME`, outside CI) |
-| `gates` | the synthesized netlist of each build from X in Icarus, and `LatencyTest` on it in Verilator (needs `make synth` first, outside CI) |
+| `gates` | the synthesized netlist of each build from X in Icarus with `qreq_n` high and low at reset release, and `LatencyTest` on it in Verilator (needs `make synth` first, outside CI, `GATES_CHECK=reset` or `test` runs one of the two) |
 | `gates-routed` | the same two checks on the routed netlist of each build (needs `make pnr` first, outside CI) |
 
 Python packages (cocotb 2.1.0, pyuvm 5.0.0, cocotbext-axi 0.1.28, pytest, pytest-xdist) are
@@ -175,7 +175,8 @@ the memory returns each R beat 20 cycles after the AR transfer.
 | cells after synthesis | none | 34,315 | 57,445 | `synth` |
 | cell area after synthesis (um2) | none | 5,331.8 | 10,105.6 | `synth` |
 | worst setup slack after synthesis, slow corner, 3.0 ns | 0 or more | +897.9 ps | +785.3 ps | `synth` |
-| synthesized netlist from X in Icarus: every control output known after reset | known | pass | pass | `gates` |
+| synthesized netlist from X in Icarus, reset ending with `qreq_n` high: every control output known, then running | known | pass | pass | `gates` |
+| synthesized netlist from X in Icarus, reset ending with `qreq_n` low: every control output known, stopped with ports closed, running after `qreq_n` rises | known, and the Q-Channel states of the interface | pass | pass | `gates` |
 | synthesized netlist under `LatencyTest` | pass | pass, same figures as RTL | pass, same figures as RTL | `gates` |
 | layout (`make pnr`) and routed netlist (`make gates-routed`) | every check of the requirements | not run on this RTL | not run on this RTL | `pnr`, `gates-routed` |
 | `.ci/run` on a clean clone, six cores (`taskset -c 2-7`) | none | 221 passed, 0 failed, 2,915 s (49 min) | | `.ci/run` |
