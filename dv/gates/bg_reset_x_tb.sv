@@ -232,7 +232,7 @@ module bg_reset_x_tb;
 
     // Stopped with requests and fences presented, then woken
     if (qreq_low) begin
-      req_valid = '1;
+      req_valid   = '1;
       fence_valid = '1;
       for (int cycle = 1; cycle <= PRESENT_CYCLES; cycle++) begin
         @(posedge clk);
