@@ -10,7 +10,8 @@ module bg_miss_tracker_formal
     parameter int unsigned FENCE_BOUND   = 8,
     parameter int unsigned FRESH_BOUND   = 8,
     parameter int unsigned QUEUE_STARTS  = 4,
-    parameter int unsigned FREE_TOTAL    = 64
+    parameter int unsigned FREE_TOTAL    = 64,
+    parameter bit          LOOKUP_LEMMAS = 1'b0
 ) (
     input logic                                     clk,
     input logic                                     rst_n,
@@ -206,6 +207,82 @@ module bg_miss_tracker_formal
       .inval   (inval_bus)
   );
 
+  // LOOKUP LEMMAS
+  // Induction lemmas for any number of walkers, with no bound assumed of the neighbours. A slot
+  // that retries holds a free walker for itself: fewer slots are queued ahead of it than walkers
+  // are free, and no fence runs, so its second lookup starts, joins or takes a walk.
+  if (LOOKUP_LEMMAS) begin : g_lookup_lemmas
+    logic                                 accepted_q;
+    logic [NUM_PORTS-1:0]                 queued;
+    logic [NUM_PORTS-1:0][NUM_PORTS-1:0]  order;
+    logic [NUM_PORTS-1:0][1:0]            lookups;
+    logic [NUM_PORTS-1:0][1:0]            state;
+    int unsigned                          ahead     [NUM_PORTS];
+    logic [NUM_PORTS-1:0]                 retrying;
+
+    always_ff @(posedge clk) accepted_q <= rst_n && accept_any;
+
+    always_comb begin
+      order = u_miss_tracker.older_q;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        queued[port]  = u_miss_tracker.queued_q[port];
+        lookups[port] = u_miss_tracker.u_miss_tracker_checker.lookups_q[port];
+        state[port]   = u_miss_tracker.slot_state_q[port];
+      end
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        ahead[port] = 0;
+        for (int other = 0; other < NUM_PORTS; other++) begin
+          if ((other != port) && queued[other] && order[other][port]) ahead[port]++;
+        end
+        retrying[port] = ((lookups[port] == 2'd1) && (state[port] == 2'd0)) ||
+            ((lookups[port] == 2'd2) && (state[port] == 2'd1));
+      end
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        for (int walker = 0; walker < NUM_WALKERS; walker++) begin
+          assert (u_miss_tracker.walk_active_q[walker] == (phase_q[walker] == WALKER_WALK));
+        end
+        for (int port = 0; port < NUM_PORTS; port++) begin
+          assert ((state[port] == 2'd1) == grant_q[port]);
+          assert (lookups[port] <= 2'd2);
+          if (state[port] == 2'd1) begin
+            assert ((u_miss_tracker.slot_epoch_q[port] == epoch_q) || (lookups[port] == 2'd0));
+            assert ((lookups[port] != 2'd0) || accepted_q);
+          end
+          if (state[port][1]) assert (u_miss_tracker.slot_epoch_q[port] == epoch_q);
+          if (state[port] == 2'd2) assert (queued[port] && (lookups[port] == 2'd1));
+          if (state[port] == 2'd3) begin
+            assert (!queued[port]);
+            assert (phase_q[u_miss_tracker.slot_walker_q[port]] == WALKER_WALK);
+          end
+          if (lookups[port] == 2'd2) assert (state[port][0]);
+          if (queued[port] && (state[port] != 2'd2)) assert (retrying[port]);
+          if (retrying[port]) begin
+            assert (queued[port] && !running_q);
+            assert (ahead[port] < int'(u_miss_tracker.free_count));
+          end
+          if (u_miss_tracker.u_miss_tracker_checker.answered_q[port]) begin
+            assert ((state[port] == 2'd0) && !queued[port]);
+          end
+          if (queued[port] || (state[port] != 2'd0)) assert (unanswered_q[port]);
+          for (int other = 0; other < NUM_PORTS; other++) begin
+            if ((other != port) && queued[port] && queued[other]) begin
+              assert (order[port][other] != order[other][port]);
+              for (int third = 0; third < NUM_PORTS; third++) begin
+                if ((third != port) && (third != other) && queued[third] &&
+                    order[port][other] && order[other][third]) begin
+                  assert (order[port][third]);
+                end
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
   // STAGE BOUNDS
   // Grants, walks, installs, stale reads and fences each end within their own bound, counted
   // from their start or from the last fence acceptance. The oldest pending entry of a port then
@@ -214,7 +291,10 @@ module bg_miss_tracker_formal
   // - queued: at most QUEUE_STARTS walk starts, and at most FREE_TOTAL + 1 cycles with a walker
   //   free and no fence running
   // - attached: filled when the walk ends, at most WALK_BOUND + 1 cycles
-  // The remaining assertions are induction lemmas. They hold for one walker.
+  // With two walkers a slot that is not the oldest can retry, and a slot that is not queued can
+  // start a walk while the oldest retries. The queued count then takes only the starts in cycles
+  // where the slot is in SLOT_WAIT, and a retrying slot has fewer slots queued ahead of it than
+  // free walkers. The remaining assertions are induction lemmas.
   if (CHECK_BOUNDS) begin : g_bounds
     localparam int unsigned AGE_WIDTH = 8;
     localparam int unsigned ROUND_BOUND = GRANT_BOUND + 3;  // WAIT, IDLE and LOOKUP of one retry
@@ -331,7 +411,8 @@ module bg_miss_tracker_formal
 
         if (!rst_n || !queued[port] || accept_any) begin
           queue_starts_q[port] <= '0;
-        end else if (|walker_start) begin
+        end else if ((|walker_start) && ((NUM_WALKERS == 1) ||
+                                         (u_miss_tracker.slot_state_q[port] == 2'd2))) begin
           queue_starts_q[port] <= older(queue_starts_q[port]);
         end
 
@@ -389,13 +470,26 @@ module bg_miss_tracker_formal
           if (fresh[port] && (state == 2'd1)) begin
             assert (int'(fresh_wait_q[port]) <= GRANT_BOUND + 2);
           end
-          assert (u_miss_tracker.slot_walker_q[port] == '0);
-          if (attached[port]) begin
-            assert (phase_q[0] == WALKER_WALK);
-            assert (attach_wait_q[port] <= walk_wait_q[0]);
-          end
-          if (queued[port]) begin
-            assert (int'(queue_starts_q[port]) + int'(ahead[port]) <= NUM_PORTS - 1);
+          if (NUM_WALKERS == 1) begin
+            assert (u_miss_tracker.slot_walker_q[port] == '0);
+            if (attached[port]) begin
+              assert (phase_q[0] == WALKER_WALK);
+              assert (attach_wait_q[port] <= walk_wait_q[0]);
+            end
+            if (queued[port]) begin
+              assert (int'(queue_starts_q[port]) + int'(ahead[port]) <= NUM_PORTS - 1);
+            end
+          end else begin
+            if (attached[port]) begin
+              assert (phase_q[u_miss_tracker.slot_walker_q[port]] == WALKER_WALK);
+              assert (attach_wait_q[port] <= walk_wait_q[u_miss_tracker.slot_walker_q[port]]);
+            end
+            if (queued[port]) begin
+              assert (int'(queue_starts_q[port]) + int'(ahead[port]) <= NUM_PORTS);
+            end
+            if (state == 2'd2) begin
+              assert (int'(queue_starts_q[port]) + int'(ahead[port]) <= NUM_PORTS - 1);
+            end
           end
           if (queued[port] && !oldest[port]) assert (round_free_q[port] == '0);
 
@@ -405,7 +499,12 @@ module bg_miss_tracker_formal
           if (lookups[port] == 2'd2) assert ((state == 2'd1) || (state == 2'd3));
           if (((lookups[port] == 2'd1) && (state == 2'd0)) ||
               ((lookups[port] == 2'd2) && (state == 2'd1))) begin
-            assert (oldest[port] && counted);
+            if (NUM_WALKERS == 1) begin
+              assert (oldest[port] && counted);
+            end else begin
+              assert (queued[port] && !running_q);
+              assert (int'(ahead[port]) < int'(u_miss_tracker.free_count));
+            end
           end
           if ((lookups[port] == 2'd0) && (state != 2'd0)) begin
             assert ((state == 2'd1) && accept_q);
@@ -453,8 +552,12 @@ module bg_miss_tracker_formal
 
     always_comb begin
       if (rst_n) begin
-        if (phase_q[0] == WALKER_WALK) assert (int'(walk_wait_q[0]) <= WALK_BOUND);
-        assert (u_miss_tracker.walk_active_q[0] == (phase_q[0] == WALKER_WALK));
+        for (int walker = 0; walker < NUM_WALKERS; walker++) begin
+          if (phase_q[walker] == WALKER_WALK) begin
+            assert (int'(walk_wait_q[walker]) <= WALK_BOUND);
+          end
+          assert (u_miss_tracker.walk_active_q[walker] == (phase_q[walker] == WALKER_WALK));
+        end
         if (queued != '0) assert (oldest != '0);
       end
     end

@@ -7,8 +7,8 @@ abc pdr
 [script]
 read_slang -D FORMAL --top bg_miss_tracker_formal bg_pkg.sv bg_slot_if.sv bg_lookup_if.sv bg_wc_probe_if.sv bg_walk_if.sv bg_inval_if.sv bg_miss_tracker.sv bg_miss_tracker_checker.sv bg_miss_tracker_bind.sv bg_miss_tracker_formal.sv
 prep -top bg_miss_tracker_formal
-# The two-lookup limit is proved at one walker by miss_tracker_bound. At two walkers abc pdr
-# did not settle it within 15 minutes.
+# At two walkers abc pdr did not settle the two-lookup limit within 15 minutes, so
+# miss_tracker_lookups proves it by k-induction with lemmas of its own.
 chformal -assert -remove n:*two_lookups*
 
 [files]
