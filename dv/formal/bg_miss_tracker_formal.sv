@@ -212,13 +212,13 @@ module bg_miss_tracker_formal
   // that retries holds a free walker for itself: fewer slots are queued ahead of it than walkers
   // are free, and no fence runs, so its second lookup starts, joins or takes a walk.
   if (LOOKUP_LEMMAS) begin : g_lookup_lemmas
-    logic                                 accepted_q;
-    logic [NUM_PORTS-1:0]                 queued;
-    logic [NUM_PORTS-1:0][NUM_PORTS-1:0]  order;
-    logic [NUM_PORTS-1:0][1:0]            lookups;
-    logic [NUM_PORTS-1:0][1:0]            state;
-    int unsigned                          ahead     [NUM_PORTS];
-    logic [NUM_PORTS-1:0]                 retrying;
+    logic                                       accepted_q;
+    logic        [NUM_PORTS-1:0]                queued;
+    logic        [NUM_PORTS-1:0][NUM_PORTS-1:0] order;
+    logic        [NUM_PORTS-1:0][          1:0] lookups;
+    logic        [NUM_PORTS-1:0][          1:0] state;
+    int unsigned                                ahead      [NUM_PORTS];
+    logic        [NUM_PORTS-1:0]                retrying;
 
     always_ff @(posedge clk) accepted_q <= rst_n && accept_any;
 
