@@ -190,7 +190,7 @@ tests are in ``dv/unit``. The Murphi models are in ``model`` and run by ``make m
      - The replay count counts acceptance cycles, and the interface counts acceptances the
        same way. A fence running at transfer only delays the request, which the bound allows.
      - lookup counters of ``FenceRandomTest`` and ``ReadyHeldFenceTest``,
-       ``miss_tracker_bound``, ``a_two_lookups_per_request``
+       ``miss_tracker_bound``, ``miss_tracker_lookups``, ``a_two_lookups_per_request``
    * - M4
      - Without the install buffer, the quiescence rule no longer named a leaf waiting for its
        write, so the block could accept a Q-Channel request and write the SRAM afterwards.

@@ -330,6 +330,14 @@ The properties fall into four groups:
      - prove, abc pdr
      - unbounded
      - PASS, 8 s
+   * - ``miss_tracker_lookups``
+     - ``bg_miss_tracker``
+     - 2 walkers, shared TLB and ports abstract
+     - two lookups per request, the ``miss_tracker`` properties, and the lookup lemmas of the
+       harness
+     - prove, smtbmc yices
+     - unbounded (k-induction, k = 2)
+     - PASS, 5 s
    * - ``progress``
      - ``bg_tlb_top``
      - 2 micro-TLB entries, 2 sets x 2 ways, 2 walk-cache entries, 1 walker, R within 2
@@ -382,12 +390,42 @@ The properties fall into four groups:
      - prove, smtbmc yices
      - unbounded (k-induction, k = 3)
      - PASS, 4 s
+   * - ``ptw_bound_walkers``
+     - ``bg_ptw``, ``bg_walk_cache``, ``bg_axi_rd``
+     - 2 walkers, 4 walk-cache entries
+     - as ``ptw_bound``
+     - prove, abc pdr
+     - unbounded
+     - PASS, 87 s
+   * - ``stlb_bound_walkers``
+     - ``bg_stlb``, SRAM as flops
+     - 2 sets x 2 ways, 2 walkers
+     - as ``stlb_bound``
+     - prove, abc pdr
+     - unbounded
+     - PASS, 3,986 s
+   * - ``miss_tracker_bound_walkers``
+     - ``bg_miss_tracker``
+     - 2 walkers, shared TLB and ports abstract
+     - as ``miss_tracker_bound``
+     - prove, smtbmc yices
+     - unbounded (k-induction, k = 3)
+     - PASS, 15 s
+   * - ``port_bound_walkers``
+     - ``bg_port`` with ``bg_utlb``
+     - 4 micro-TLB entries, queue of 2
+     - response bound for the two-walker fill bound
+     - prove, smtbmc yices
+     - unbounded (k-induction, k = 3)
+     - PASS, 3 s
 
-``make formal`` runs every job but ``progress``, ``progress_two_walkers``, ``progress_repeat``
-and ``stlb_walkers``, which take most of the proof time and run with ``make formal-extra``
-outside CI. Every invariant keeps a proof in ``make formal``: fence order in ``port``,
-``stlb``, ``ptw`` and ``walk_cache``, no multi-hit in ``port``, ``stlb`` and ``walk_cache``, and
-the response bound in ``miss_tracker`` and the four ``*_bound`` jobs.
+``make formal`` runs every job but ``progress``, ``progress_two_walkers``, ``progress_repeat``,
+``stlb_walkers`` and ``stlb_bound_walkers``, which take most of the proof time and run with
+``make formal-extra`` outside CI. Every invariant keeps a proof in ``make formal``: fence order
+in ``port``, ``stlb``, ``ptw`` and ``walk_cache``, no multi-hit in ``port``, ``stlb`` and
+``walk_cache``, and the response bound in ``miss_tracker`` and the four ``*_bound`` jobs. The
+response bound with two walkers also rests on ``stlb_walkers`` and ``stlb_bound_walkers``,
+which run outside CI.
 
 The times above were taken one job at a time, or two at a time, with ``make formal-<job>`` on
 a machine with a load average of 15 to 23 on 8 cores. The ``stlb`` and ``miss_tracker_bound``
@@ -461,9 +499,14 @@ the miss-tracker checker:
   this cycle or held for its write.
 - A result is taken only from a walker whose result is ready.
 
-The ``miss_tracker`` job (two walkers) proves the last two. The first is removed from that job
-because abc pdr did not settle it within 15 minutes. A BMC of the same harness at two walkers
-found no counterexample in 24 cycles.
+The ``miss_tracker`` job (two walkers) proves the last two. abc pdr did not settle the first
+at two walkers within 15 minutes, so that job leaves it out, and ``miss_tracker_lookups`` proves
+it at two walkers by k-induction, with no bound assumed of the neighbours. Its lemmas are
+proved in the same job and hold for any number of walkers. The main one says that a slot that
+retries has fewer slots queued ahead of it than walkers free, and sees no fence running, so
+its second lookup starts, joins or takes a walk. A fault planted in a scratch copy of the miss
+tracker, which let a waiting slot retry without a walker kept for it, gave a counterexample to
+the two-lookup property in a BMC of the same harness at step 10.
 
 The miss-tracker stages add up to the fill bound. A queued slot waits in cycles with the walker
 free and no fence running (at most 52), cycles with a fence running (at most 19 after the last
@@ -474,12 +517,55 @@ which is the fill window of ``port_bound``. A pending entry is replayed by at mo
 so the port gets three windows and answers within 3 x 188 + 4 = 568 cycles. This is inside the
 652 cycles of the interface note.
 
+The interface note gives the same 652 cycles for two walkers at the ``progress`` sizes. The
+``*_bound_walkers`` jobs run the same harnesses with two walkers and the limits below, each
+assumption again equal to or looser than the assertion that proves it. ``stlb_bound_walkers``
+takes the assertions that ``stlb_walkers`` proves at the same sizes as assumptions.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Assumes
+     - Proves
+   * - ``ptw_bound_walkers``
+     - R within 2 cycles of AR, an offered install is written within 17 cycles
+     - a walk waits at most 10 cycles for its leaf, and a walker stays busy at most 17 cycles
+       after the leaf or after the last acceptance
+   * - ``stlb_bound_walkers``
+     - a walk stays stale at most 18 cycles after the last acceptance
+     - a lookup request waits at most 13 cycles for its grant, an offered install is written
+       within 17 cycles, and fences run at most 21 cycles after the last acceptance
+   * - ``miss_tracker_bound_walkers``
+     - the bounds proved by the two jobs above
+     - for each port's oldest pending entry: at most 15 cycles before it is queued for a
+       walker, attached or filled, at most 4 walk starts in cycles where it waits in
+       ``SLOT_WAIT`` and 60 cycles with a walker free and no fence running while queued, at
+       most 10 cycles attached
+   * - ``port_bound_walkers``
+     - the oldest pending entry waits at most 187 cycles for its fill
+     - the response is transferred at most 562 cycles after the request
+
+With two walkers a slot that is not the oldest can retry, and a slot that is not queued can
+start a walk while the oldest retries, so the queued stage is counted differently. The job
+proves that a retrying slot has a free walker kept for it, so every cycle of a queued slot with
+no walker free falls while it waits in ``SLOT_WAIT``. In such a cycle both walkers are busy
+with walks that were in flight when the slot was queued (at most 2) or that started while it
+waited (at most 4), each at most 10 + 17 = 27 cycles from start to release, so there are at
+most 6 x 27 / 2 = 81 such cycles. The fill therefore comes within
+15 + 60 + 21 + 81 + 10 = 187 cycles, and the port answers within 3 x 186 + 4 = 562 cycles,
+inside the 652 cycles of the interface note.
+
 We checked how tight the limits are:
 
-- The walk bound is exact. With 8 cycles ``ptw_bound`` fails at step 10.
-- The release bound is exact for the install bound used. With 14 cycles it fails at step 18.
+- The walk bound is exact. With 8 cycles ``ptw_bound`` fails at step 10. At two walkers it is
+  10 cycles, and with 9 cycles ``ptw_bound_walkers`` fails at step 34.
+- The release bound is exact for the install bound used. With 14 cycles it fails at step 18,
+  and at two walkers with 16 cycles it fails at step 27.
 - The first miss-tracker stage is exact for the grant bound. It is 2 cycles longer than the
-  grant wait, and one cycle less failed at step 11 (checked at a grant wait of 8 cycles).
+  grant wait, and one cycle less failed at step 11 (checked at a grant wait of 8 cycles). At
+  two walkers and a grant wait of 13 cycles, one cycle less than 15 failed at step 16 (abc
+  bmc3).
 - The port bound is exact. With a fill window of 6 cycles the port harness proves a response
   bound of 19 cycles, and a bound of 18 fails in the base case at step 21.
 - The shared-TLB limits are not tight. A BMC found no counterexample to an install written
@@ -489,11 +575,10 @@ We checked how tight the limits are:
 What the proofs leave out:
 
 - The response bound is proved only by adding up unit proofs, at the ``progress`` sizes with
-  one walker, and with the fixed memory, ARREADY and response-ready behaviour above. The
-  lemmas of ``miss_tracker_bound`` hold for one walker only, so two walkers, the build sizes
-  and slower subordinates remain checked in simulation only (see Simulation twins).
-- The two-lookup property is proved at one walker only. At two walkers it is checked by BMC to
-  24 cycles and in every simulation.
+  one and two walkers, and with the fixed memory, ARREADY and response-ready behaviour above.
+  The count of cycles with no walker free at two walkers is an argument over proved limits,
+  as is the count of walks at one walker. The build sizes and slower subordinates remain
+  checked in simulation only (see Simulation twins).
 - ``progress`` is bounded at 32 cycles. Its assumptions were not checked for vacuity at that
   depth, and the only sign that they allow traffic is ``progress_repeat``, whose covers are
   reached at steps 10 and 11 under the same assumptions.
@@ -533,8 +618,9 @@ is the job's limit plus what a second walker can add.
   response refused, and fill waits past the 189-cycle window, are left out. A fence that
   withdraws a refused response starts the head's age again, because the proof takes every
   response at once and never sees a withdrawal.
-- The queued-stage limits (3 walk starts, 52 counted cycles) are proved for one walker, so
-  those two twins run in the small build only.
+- The queued-stage twins (3 walk starts, 52 counted cycles) count as the one-walker job does,
+  so they run in the small build only. The two-walker job counts only the starts in cycles
+  where the slot waits, and no twin follows that count.
 
 .. list-table::
    :header-rows: 1
