@@ -225,7 +225,18 @@ def feed_model(bench, seen, cycle):
         sb.observe(port, cycle, seen["rsp_valid"][port], seen["rsp_paddr"][port],
                    seen["rsp_fault"][port])
     for hart in range(NUM_HARTS):
-        sb.note_satp(hart, cycle, bench.satp[hart])
+        sb.note_satp(hart, cycle, seen["satp"][hart])
+        if bench.satp[hart] != seen["satp"][hart]:
+            bench.satp_late.append((cycle, hart))
+
+
+def check_satp_driven(bench, seen, hart, cycle, what):
+    """The satp a test meant for a transfer is the one on the port at its closing edge."""
+    if bench.satp[hart] != seen["satp"][hart]:
+        bench.scoreboard.error(
+            f"testbench: {what} transferred in cycle {cycle} under satp "
+            f"{seen['satp'][hart]:#x} of hart {hart}, but the test wrote "
+            f"{bench.satp[hart]:#x} after that cycle's inputs were driven")
 
 
 def share_slack(latency_high):
@@ -348,9 +359,9 @@ class MissCounters:
     def sample(self, env, seen, cycle):
         for hart in range(NUM_HARTS):
             cycles, values = self.satp_log[hart]
-            if not values or values[-1] != env.satp[hart]:
+            if not values or values[-1] != seen["satp"][hart]:
                 cycles.append(cycle)
-                values.append(env.satp[hart])
+                values.append(seen["satp"][hart])
         if env.in_reset:
             if not self.boundaries or self.boundaries[-1] != cycle:
                 self.boundaries.append(cycle)
@@ -738,9 +749,10 @@ class PortAgent(uvm_component):
         # Request handshake
         if self.current is not None and seen["req_ready"][port]:
             item = self.current
+            check_satp_driven(bench, seen, self.hart, cycle, f"port {port} request")
             request = Request(port=port, vaddr=item["vaddr"], access=item["access"],
                               priv=item["priv"], sum=item["sum"], mxr=item["mxr"],
-                              satp=bench.satp[self.hart], accept=cycle,
+                              satp=seen["satp"][self.hart], accept=cycle,
                               presented=item["presented"], tag=item.get("tag"))
             sb.request(request)
             if self.keep_history:
@@ -794,6 +806,7 @@ class FenceAgent(uvm_component):
                 self.completed.append(fence)
         if self.current is not None and seen["fence_ready"][self.hart]:
             item = self.current
+            check_satp_driven(bench, seen, self.hart, cycle, f"hart {self.hart} fence")
             fence = Fence(hart=self.hart, use_vaddr=bool(item.get("use_vaddr", 0)),
                           vaddr=item.get("vaddr", 0), use_asid=bool(item.get("use_asid", 0)),
                           asid=item.get("asid", 0), accept=cycle)
@@ -820,6 +833,7 @@ class BgTopEnv(uvm_env):
         self.ports = [PortAgent(f"port{p}", self, p) for p in range(NUM_PORTS)]
         self.fences = [FenceAgent(f"fence{h}", self, h) for h in range(NUM_HARTS)]
         self.satp = [0] * NUM_HARTS
+        self.satp_late: List[tuple] = []    # (cycle, hart) with satp written after the drive
         self.cycle = 0
         self.in_reset = True
         self.reset_window = (0, 0)
@@ -943,6 +957,8 @@ class BgTopEnv(uvm_env):
             "qaccept_n": int(dut.qaccept_n.value),
             "qdeny": int(dut.qdeny.value),
             "qactive": int(dut.qactive.value),
+            # An input, read back so the model gets the satp the design saw this cycle
+            "satp": unpack(int(dut.satp.value), NUM_HARTS, SATP_WIDTH),
         }
 
     async def cycle_loop(self):
@@ -1075,6 +1091,10 @@ class BgTopEnv(uvm_env):
             self.miss_counters.finish()
         sb.check_drained()
         self.logger.info(sb.summary())
+        if self.satp_late:
+            self.logger.info(f"satp written after the inputs were driven in "
+                             f"{len(self.satp_late)} cycles, first (cycle, hart) "
+                             f"{self.satp_late[:4]}")
         if sb.errors:
             # Reset-cycle errors repeat on every reset, so list the others first
             ordered = sorted(sb.errors, key=lambda text: "during reset" in text)
