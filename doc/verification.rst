@@ -10,7 +10,11 @@ only. The scoreboard also checks per-port order, exactly one response per reques
 bound ``B`` of the interface, fence completion and the reset values of the outputs.
 
 Every top-level test also reports each cycle's responses and live satp values to the model,
-which then applies two narrower rules. A request that a fence sent back and that is answered
+which then applies two narrower rules. The satp values, and the satp recorded with each request,
+are read back from the ``satp`` input in the sampled cycle, so they are the values the block
+takes at that cycle's closing edge. A request or fence transferred while the testbench holds
+another satp for that hart than the one on the port is a testbench error, because the test
+then wrote satp after the cycle's inputs were driven. A request that a fence sent back and that is answered
 before that fence's ``fence_done`` must get a translation or a permission fault that the fence
 does not cover, made from a leaf read no later than the fence's transfer. A stale non-global
 leaf is legal for a hart only when that hart ran the walk's satp as the leaf was read, or a walk
@@ -97,7 +101,9 @@ Top-level tests
        ``ReadyHeldFenceTest``, ``MicroTlbReplacementTest`` (see Miss tests)
    * - satp and merging
      - ``SatpChangeTest``, ``LastBeatJoinTest``, ``SatpRaceTest``, ``StaleSatpReplayTest``,
-       ``SharedAsidRootsTest``, ``RootChangeFenceTest``
+       ``SharedAsidRootsTest``, ``RootChangeFenceTest``, ``SatpSameCycleTest`` (both ports of
+       a hart transferred one cycle before, in or after the first cycle of a new satp, between
+       two Sv39 roots and to and from Bare, written by a cycle hook or by the test coroutine)
    * - fences
      - ``FenceFormsTest``, ``FenceRandomTest``, ``FenceDirectedTest``, ``FenceDuringReadTest``,
        ``AsidFenceSparesGlobalTest``, ``FenceBackpressureTest``, ``WithdrawnResponseTest``,

@@ -2,12 +2,14 @@ from collections import Counter
 from itertools import product
 
 import pyuvm
+from cocotb.triggers import RisingEdge
 
 from bg_model import sv39
 from bg_model.sv39 import FAULT_NONE, PAGE_1G
 from bg_top_tb import metric
-from fence_tests import (FORMS, GIGA_BASE, NUM_HARTS, FenceBase, Tables, asid_of,
-                         mega_vaddr, small_vaddr, standard_setup)
+from fence_tests import (FORMS, GIGA_BASE, NUM_HARTS, FenceBase, Tables, asid_of, giga_vaddr,
+                         hart_ports, mega_vaddr, small_vaddr, standard_setup)
+from top_tests import SATP_BARE
 
 TIMEOUT_MS = 20
 
@@ -322,3 +324,113 @@ class AcceptanceHitTest(FenceBase):
         if not withdrawn:
             sb.error("the old page was never shown before a fence, so no withdrawal was "
                      "exercised")
+
+
+@pyuvm.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+class SatpSameCycleTest(FenceBase):
+    """A satp write in the cycle of a request on the same hart.
+
+    Both ports of one hart present a request one cycle before, in or one cycle after the
+    cycle whose satp carries the new value, with the page cached under the old satp or not,
+    while the other hart presents the same page under its own satp. The write comes from a
+    cycle hook or from the test coroutine itself.
+    """
+
+    TRANSITIONS = (("x", "y"), ("y", "x"), ("x", "bare"), ("bare", "x"))
+    OFFSETS = (-1, 0, 1)                  # request transfer after the first cycle of new satp
+    WRITERS = ("hook", "coroutine")
+    LEAD = 6                              # cycles from the case start to the satp write
+    FOLLOW = 3                            # a later request on each port, under new satp
+
+    async def write_satp(self, hart, value, cycle):
+        # At an edge this coroutine resumes ahead of the cycle loop, so env.cycle still holds
+        # the cycle before and the value is driven in `cycle`. The testbench flags a transfer
+        # whose satp differs from the bench's, so a different order shows up as an error.
+        env = self.env
+        while env.cycle < cycle - 1:
+            await RisingEdge(env.dut.clk)
+        env.satp[hart] = value
+
+    async def body(self):
+        env = self.env
+        sb = env.scoreboard
+        self.tables, spaces = standard_setup()
+        named = {"x": spaces[0], "y": spaces[1], "bare": SATP_BARE}
+        await self.begin(self.tables.words, [spaces[0], spaces[0]])
+        pages = [small_vaddr(5), mega_vaddr(1) | (0x21 << 12), small_vaddr(17),
+                 giga_vaddr(0) | (0x1A5 << 12)]
+
+        cases = list(product(range(NUM_HARTS), self.TRANSITIONS, self.OFFSETS, (True, False),
+                             self.WRITERS))
+        passed = Counter()
+
+        for index, (hart, (before, after), offset, warm, writer) in enumerate(cases):
+            old, new = named[before], named[after]
+            other = 1 - hart
+            page = pages[index % len(pages)] | 0x3C8
+            label = (f"hart {hart} satp {before} to {after} by {writer}, request {offset:+d} "
+                     f"cycles from the write, page {'cached' if warm else 'not cached'}")
+            satps = [spaces[0]] * NUM_HARTS
+            satps[hart] = old
+            await self.restart(satps)
+
+            if warm:
+                warmed = await self.settle([(port, page) for port in hart_ports(hart)])
+                if None in warmed:
+                    continue
+
+            # Satp write and requests around cycle t
+            switch = env.cycle + self.LEAD
+            plan = {}
+            for port in hart_ports(hart):
+                plan[self.send(port, page, at=switch + offset)] = \
+                    (port, new if offset >= 0 else old, switch + offset)
+                plan[self.send(port, page ^ 0x40, at=switch + self.FOLLOW + 1)] = \
+                    (port, new, None)
+            plan[self.send(2 * other + 1, page, at=switch)] = (2 * other + 1, spaces[0], switch)
+            if writer == "hook":
+                def change(bench, now, hart=hart, new=new):
+                    bench.satp[hart] = new
+                self.at_cycle(switch, change)
+            else:
+                await self.write_satp(hart, new, switch)
+            if not await self.wait_until(lambda: all(self.answered(tag) for tag in plan), 1500,
+                                         f"{label}: responses"):
+                continue
+
+            # Stimulus as intended, then the model's translation under the intended satp
+            failed = False
+            for tag, (port, satp, accept) in plan.items():
+                record = self.record(tag)
+                expected = sv39.translate(self.now_reader(), satp, record.vaddr, record.access,
+                                          record.priv, record.sum, record.mxr)
+                what = f"{label}: port {port} request transferred in cycle {record.accept}"
+                if accept is not None and record.accept != accept:
+                    sb.error(f"{what}, intended {accept}")
+                    failed = True
+                    continue
+                if record.satp != satp:
+                    sb.error(f"{what} under satp {record.satp:#x}, intended {satp:#x}")
+                    failed = True
+                if (record.paddr, record.fault) != (expected.paddr, expected.fault):
+                    sb.error(f"{what}: seen paddr {record.paddr:#x} fault {record.fault}, "
+                             f"expected paddr {expected.paddr:#x} fault {expected.fault} under "
+                             f"satp {satp:#x}")
+                    failed = True
+                hit = warm and accept is not None and accept < switch and \
+                    sv39.satp_mode(old) == sv39.SATP_MODE_SV39
+                passthrough = sv39.satp_mode(satp) != sv39.SATP_MODE_SV39
+                if accept is not None and port // 2 == hart and (hit or passthrough) and \
+                        record.first_valid != record.accept + 1:
+                    sb.error(f"{what}: first valid in cycle {record.first_valid}, a "
+                             f"{'micro-TLB hit' if hit else 'passthrough'} answers in 1")
+                    failed = True
+            if not failed:
+                passed[writer] += 1
+
+        metric("satp_same_cycle.cases", len(cases))
+        for writer in self.WRITERS:
+            metric(f"satp_same_cycle.{writer}.passed", passed[writer])
+        if env.satp_late:
+            sb.error(f"testbench: satp written after the inputs were driven in "
+                     f"{len(env.satp_late)} cycles, first {env.satp_late[:4]}")

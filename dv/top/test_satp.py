@@ -10,6 +10,7 @@ from known_issues import cases  # noqa: E402
 SATP_TESTS = [
     "StaleSatpReplayTest",
     "AcceptanceHitTest",
+    "SatpSameCycleTest",
 ]
 
 
