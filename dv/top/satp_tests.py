@@ -379,7 +379,7 @@ class SatpSameCycleTest(FenceBase):
                 if None in warmed:
                     continue
 
-            # Satp write and requests around cycle t
+            # Satp write and the requests around it
             switch = env.cycle + self.LEAD
             plan = {}
             for port in hart_ports(hart):
