@@ -90,8 +90,8 @@ make lint elab test coverage formal mutants
 | `test` | pytest over `dv/`: unit testbenches of the shared TLB and the walker, the reference model's own tests, every top-level test on both builds, and the QEMU cross-check (`JOBS` sets the pytest-xdist workers) |
 | `coverage` | every top-level and unit test again in coverage builds, plus ten seeds each of `RandomTrafficTest` and `FenceRandomTest` on both builds; line, branch and cover-point report |
 | `formal` | the SymbiYosys jobs in `dv/formal` but those of `formal-extra`, one target `formal-<job>` each |
-| `formal-extra` | `progress`, `progress_two_walkers`, `progress_repeat` and `stlb_walkers` (outside CI) |
-| `mutants` | the rows of `dv/mutants/mutants.csv` caught by a unit testbench or an eqy proof, each applied to a copy and run against its test |
+| `formal-extra` | `progress`, `progress_two_walkers`, `progress_repeat`, `stlb_walkers` and `stlb_bound_walkers` (outside CI) |
+| `mutants` | the rows of `dv/mutants/mutants.csv` caught by a unit testbench or an equivalence proof, each applied to a copy and run against its test or proof |
 | `mutants-top` | the rows caught by a top-level test (outside CI) |
 | `qemu` | the QEMU cross-check alone |
 | `soak` | `RandomTrafficTest` and `FenceRandomTest` on the further seeds of `dv/tests/cases/soak.json`, both builds (outside CI) |
@@ -103,7 +103,7 @@ make lint elab test coverage formal mutants
 
 Python packages (cocotb 2.1.0, pyuvm 5.0.0, cocotbext-axi 0.1.28, pytest, pytest-xdist) are
 installed by `.ci/run` into `build/venv`. Verilator 5.052, slang, Yosys with read_slang,
-SymbiYosys with Yices, eqy (for the equivalent mutants), Icarus Verilog and the OpenROAD
+SymbiYosys with Yices, eqy (for two of the equivalent mutants), Icarus Verilog and the OpenROAD
 flow scripts must be on the machine, and rumur for `make model`. The QEMU cross-check needs
 the Debian packages qemu-system-riscv and gcc-riscv64-unknown-elf.
 
@@ -148,12 +148,14 @@ the memory returns each R beat 20 cycles after the AR transfer.
 | four different pages missed in one cycle, each response | none | 66, 134, 181, 228 | 66, 67, 114, 115 | `test` (`LatencyTest`) |
 | micro-TLB hits per cycle per port | 1 | 1.00 | 1.00 | `test` (`LatencyTest`) |
 | second walk of one page and satp while the first is in flight or its leaf waits | 0 | 0 of 3,996 walks | 0 of 4,145 walks | `test` (walk counter) |
-| shared-TLB lookups per request between two fence acceptances | 2 at most | 2 | 2 | `test` (lookup counter, `a_two_lookups_per_request`) |
+| shared-TLB lookups per request between two fence acceptances | 2 at most | 2 | 2 | `test` (lookup counter, `a_two_lookups_per_request`), proved unbounded at one and two walkers by `formal` (`miss_tracker_bound`, `miss_tracker_lookups`) |
 | shared-TLB lookups for one translation, and in all with `rsp_ready` high | 6 at most | 6, 2 | 6, 2 | `test` (lookup counter, `ReadyHeldFenceTest`) |
 | transfers in a reset cycle, first cycle included | 0 | 0 | 0 | `test` (`ResetHandshakeTest`, `ResetRandomTest`) |
 | random resets under traffic, 49 to 51 of them with handshakes in their first cycle | no failure | 180 resets, pass | 180 resets, pass | `test` (`ResetRandomTest`) |
 | global fence, no walk in flight | 4 | 2 | 2 | `test` (`FenceLatencyTest`) |
+| global fence, from the last R beat of the walks in flight | 4 | 2 | 2 | `test` (`FenceLatencyTest`) |
 | ASID-only fence, no walk in flight | sets + 4 (36, 132) | 35 | 131 | `test` (`FenceLatencyTest`) |
+| ASID-only fence, from the last R beat of the walks in flight | sets + 4 (36, 132) | 16 | 112 | `test` (`FenceLatencyTest`) |
 | vaddr fence, no walk in flight | interface bound | 4 | 4 | `test` (`FenceLatencyTest`) |
 | worst response under back-to-back fences from both harts | bound `B` of the interface (2,104, 2,488) | 306 | 364 | `test` (`FenceStormTest`) |
 | walk-cache reuse: PTE reads per miss in a walked 2 MiB region | 1 | 1 | 1 | `test` (`WalkCacheReuseTest`) |
@@ -163,11 +165,11 @@ the memory returns each R beat 20 cycles after the AR transfer.
 | line coverage of the shipped RTL | 90 % | 99.2 % (836/843) | 99.2 % (843/850) | `coverage` |
 | branch coverage of the shipped RTL | 90 % | 100.0 % (351/351) | 100.0 % (355/355) | `coverage` |
 | test-plan cover points hit | all | 69 of 69 | 70 of 70 | `coverage` |
-| formal jobs in CI | every job PASS | 9 of 9 PASS, all unbounded (6 by k-induction, 3 by PDR) | | `formal` |
-| formal jobs outside CI | every job PASS | `progress_two_walkers` PASS (bmc, 26 cycles), `progress_repeat` both covers reached, `stlb_walkers` PASS, `progress` PASS (bmc, 32 cycles, 1,162 s) | | `formal-extra` |
-| response bound at the `progress` sizes (one walker), from the unit bound proofs | 652 cycles | 568 cycles, whole | | `formal` (`*_bound` jobs) |
-| mutants caught by a unit testbench or eqy (14 rows) | each killed, proved equivalent or waived, at most 2 waived in the table | 12 killed, 1 proved equivalent (row 19), 1 waived (row 35) | | `mutants` |
-| mutants caught by a top-level test (16 rows) | as above | rows 33 and 34 proved equivalent, row 36 killed, the other 13 not run on this RTL | | `mutants-top` |
+| formal jobs in CI | every job PASS | 13 of 13 PASS, all unbounded (9 by k-induction, 4 by PDR) | | `formal` |
+| formal jobs outside CI | every job PASS | `progress_two_walkers` PASS (bmc, 26 cycles), `progress_repeat` both covers reached, `stlb_walkers` PASS, `stlb_bound_walkers` PASS (PDR, unbounded, 3,986 s), `progress` PASS (bmc, 32 cycles, 1,162 s) | | `formal-extra` |
+| response bound at the `progress` sizes, from the unit bound proofs | 652 cycles | 568 cycles at one walker, 562 at two | | `formal` and `formal-extra` (`*_bound` and `*_bound_walkers` jobs) |
+| mutants caught by a unit testbench or eqy (14 rows) | each killed, proved equivalent or waived, at most 2 waived in the table | 12 killed, 1 proved equivalent (row 19), 1 waived (row 35, one of the table's two waivers) | | `mutants` |
+| mutants caught by a top-level test (16 rows) | as above | 13 killed (rows 1, 2, 5, 13, 14, 21, 22, 23, 27, 29, 30, 31, 36), 2 proved equivalent (row 33 by eqy, row 34 by sby), 1 waived (row 24, the table's other waiver) | | `mutants-top` |
 | message model (`bg_fence_msg`) | no error, under 5 min | 1,377,288 states, no error, 46 s | | `model` |
 | pipeline model (`bg_stlb_pipe`) | no error, under 5 min | 332,352 states, no error, 143 s | | `model` |
 | QEMU cross-check | no disagreement | 6,157 accesses, none | | `test` (`dv/qemu`) |
