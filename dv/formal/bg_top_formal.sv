@@ -8,7 +8,8 @@ module bg_top_formal
     parameter int unsigned WC_ENTRIES = 2,
     parameter int unsigned NUM_WALKERS = 1,
     parameter int unsigned MEMORY_LATENCY = 2,
-    parameter bit COVER_TAKE = 1'b0
+    parameter bit COVER_TAKE = 1'b0,
+    parameter bit COVER_REACH = 1'b0
 ) (
     input logic                                       clk,
     input logic                                       rst_n,
@@ -323,6 +324,127 @@ module bg_top_formal
       if (rst_n) begin
         cover (take_at_end);
         cover (take_held);
+      end
+    end
+  end
+
+  // REACHED TRAFFIC
+  // Observers only, so the covers run under exactly the assumptions above. A full walk reads
+  // three PTEs from the satp root, counted at the AR channel. A fill from such a walk is matched
+  // to its response by port and physical address.
+  if (COVER_REACH) begin : g_reach
+    localparam int unsigned LATE_STEP = 24;
+    localparam int unsigned FULL_WALK_READS = 3;
+
+    logic [5:0]                            step_q = '0;
+    logic [NUM_WALKERS-1:0][1:0]           read_count_q;
+    logic [NUM_WALKERS-1:0]                full_walk_q;
+    logic [NUM_WALKERS-1:0]                full_walk;
+    logic [NUM_PORTS-1:0]                  walk_fill;
+    logic [NUM_PORTS-1:0]                  full_fill;
+    logic [NUM_PORTS-1:0]                  walk_filled_q;
+    logic [NUM_PORTS-1:0]                  full_filled_q;
+    logic [NUM_PORTS-1:0][PADDR_WIDTH-1:0] filled_paddr_q;
+    logic [NUM_PORTS-1:0]                  walk_delivery;
+    logic [NUM_PORTS-1:0]                  full_delivery;
+    logic [NUM_PORTS-1:0]                  full_delivered_q;
+    logic [NUM_HARTS-1:0]                  fence_raced_q;
+    logic [NUM_HARTS-1:0]                  raced_done;
+    logic                                  late;
+
+    always_ff @(posedge clk) step_q <= (step_q == '1) ? step_q : step_q + 1'b1;
+
+    assign late = int'(step_q) >= LATE_STEP;
+
+    // Reads of each walk
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        read_count_q <= '0;
+        full_walk_q  <= '0;
+      end else begin
+        for (int walker = 0; walker < NUM_WALKERS; walker++) begin
+          if (u_top.u_miss_tracker.walk_start[walker]) begin
+            read_count_q[walker] <= '0;
+            full_walk_q[walker]  <= 1'b0;
+          end else begin
+            if (m_axi_arvalid && m_axi_arready && (int'(m_axi_arid) == walker) &&
+                (read_count_q[walker] != '1)) begin
+              read_count_q[walker] <= read_count_q[walker] + 1'b1;
+            end
+            if (u_top.u_miss_tracker.walk_done[walker]) begin
+              full_walk_q[walker] <= full_walk[walker];
+            end
+          end
+        end
+      end
+    end
+
+    for (genvar walker = 0; walker < NUM_WALKERS; walker++) begin : g_walker
+      assign full_walk[walker] = u_top.u_miss_tracker.walk_done[walker] ?
+          (int'(read_count_q[walker]) == FULL_WALK_READS) :
+          (u_top.u_miss_tracker.walk_held[walker] && full_walk_q[walker]);
+    end
+
+    // Fills from a walk and their responses
+    for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
+      assign walk_fill[port] = u_top.u_miss_tracker.fill_valid[port] &&
+          u_top.u_miss_tracker.g_result[port].from_walk &&
+          (u_top.u_miss_tracker.fill_fault[port] == FAULT_NONE);
+      assign full_fill[port] = walk_fill[port] &&
+          full_walk[u_top.u_miss_tracker.g_result[port].source_walker];
+
+      assign walk_delivery[port] = walk_filled_q[port] && response_transfer[port] &&
+          (rsp_fault[port] == 2'(FAULT_NONE)) && (rsp_paddr[port] == filled_paddr_q[port]);
+      assign full_delivery[port] = walk_delivery[port] && full_filled_q[port];
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          walk_filled_q[port]    <= 1'b0;
+          full_filled_q[port]    <= 1'b0;
+          full_delivered_q[port] <= 1'b0;
+        end else begin
+          if (walk_fill[port]) begin
+            walk_filled_q[port] <= 1'b1;
+            full_filled_q[port] <= full_fill[port];
+          end else if (walk_delivery[port]) begin
+            walk_filled_q[port] <= 1'b0;
+            full_filled_q[port] <= 1'b0;
+          end
+          if (full_delivery[port]) full_delivered_q[port] <= 1'b1;
+        end
+        if (walk_fill[port]) filled_paddr_q[port] <= u_top.u_miss_tracker.fill_paddr[port];
+      end
+    end
+
+    // Fences that wait for a stale walk
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        fence_raced_q <= '0;
+      end else begin
+        for (int hart = 0; hart < NUM_HARTS; hart++) begin
+          if (fence_accept[hart]) begin
+            fence_raced_q[hart] <= 1'b0;
+          end else if (fence_pending_q[hart] && (|u_top.walker_stale)) begin
+            fence_raced_q[hart] <= 1'b1;
+          end
+        end
+      end
+    end
+
+    assign raced_done = fence_done & fence_raced_q;
+
+    always_comb begin
+      if (rst_n) begin
+        cover (full_delivery[0]);
+        cover (full_delivery[1]);
+        cover (full_delivery[2]);
+        cover (full_delivery[3]);
+        cover ($countones(full_delivered_q | full_delivery) >= 2);
+        cover (raced_done[0]);
+        cover (raced_done[1]);
+        cover (late && (|walk_delivery));
+        cover (late && (|full_delivery));
+        cover (late && (|raced_done));
       end
     end
   end
