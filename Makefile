@@ -16,7 +16,8 @@ MODELS := $(basename $(notdir $(wildcard model/*.m)))
 PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
 # Whole-block runs and the two-walker reruns of the stlb jobs take most of the proof time, so they
 # run outside CI. Every invariant keeps a proof in the CI set.
-PROOFS_EXTRA := progress progress_two_walkers progress_repeat stlb_walkers stlb_bound_walkers
+PROOFS_EXTRA := progress progress_two_walkers progress_repeat progress_reach stlb_walkers \
+  stlb_bound_walkers
 PROOFS_CI := $(filter-out $(PROOFS_EXTRA),$(PROOFS))
 
 LINT_TARGETS := $(addprefix lint-,$(BUILDS))
