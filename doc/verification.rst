@@ -257,7 +257,7 @@ Formal proofs
 
 Every SymbiYosys job in ``dv/formal`` has a make target of its own (``formal-port`` and so
 on), which fails unless sby leaves a PASS result. An undecided or timed-out proof fails.
-``make formal`` runs every job but four in CI, and ``make formal-extra`` runs those four (see
+``make formal`` runs every job but six in CI, and ``make formal-extra`` runs those six (see
 below the table). Each job proves the immediate assertions under ``FORMAL`` in the bound
 checkers of its units, and every one of those properties is also a concurrent assertion that
 Verilator checks in every simulation. Unit jobs wrap the unit in a harness (``bg_*_formal``)
