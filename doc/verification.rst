@@ -974,7 +974,7 @@ Not yet done
   ``make gates-routed LAYOUT_REDUCED=1`` then checks that netlist at the same sizes.
 - Every gate-level run is zero-delay. No SDF is annotated, so timing rests on the flow's
   static timing analysis alone.
-- The response bound is proved in pieces at one walker only. At two walkers and the build
-  sizes it is checked in simulation only, by the concurrent twins of the bound properties
+- The response bound is proved in pieces at the ``progress`` sizes, with one and with two
+  walkers. At the build sizes it is checked in simulation only, by the concurrent twins of the bound properties
   (see Simulation twins, where two of them run in the small build only) and by the
   interface's end-to-end bound in every top-level test.
