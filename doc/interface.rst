@@ -58,8 +58,8 @@ maximum input delay  every input but ``clk`` and ``qreq_n`` 900 ps (0.3 of the p
 minimum input delay  every input but ``clk`` and ``qreq_n`` 250 ps
 maximum output delay every output                           900 ps (0.3 of the period)
 minimum output delay every output                           50 ps
-input delay          ``qreq_n``                             none, asynchronous (through the
-                                                            two-flop synchronizer)
+input delay          ``qreq_n``                             false path, asynchronous (through
+                                                            the two-flop synchronizer)
 ==================== ====================================== ===============================
 
 Ports
@@ -267,7 +267,7 @@ pages missed in one cycle, the requests beyond the number of walkers therefore a
 more walks later.
 
 Such a request has no latency limit of its own beyond the bound below. The latencies that
-``LatencyTest`` measures in each build are given in Verification.
+``LatencyTest`` measures in each build are given in Verification, Walk latency.
 
 On micro-TLB hits, with ``rsp_ready`` held high, every port takes one request per cycle.
 

@@ -97,27 +97,30 @@ def synthesis_timing_figures(logs):
     return rows, [match.group(1) for match in groups["fail"]]
 
 
-def cell_usage(logs):
-    """Cell counts by type from the last cell type report of the final report."""
-    log = logs / "6_report.log"
+def cell_usage(log):
+    """Cell counts by type from the cell type report of the timing script."""
     lines = read(log)
     starts = [index for index, line in enumerate(lines) if USAGE_HEADER.match(line)]
-    if not starts:
-        raise ReportError(f"no cell type report in {log}")
+    if len(starts) != 1:
+        raise ReportError(f"{len(starts)} cell type reports in {log}, 1 expected")
     counts = {}
-    for line in lines[starts[-1] + 1:]:
+    for line in lines[starts[0] + 1:]:
         match = USAGE_ROW.match(line)
         if not match:
             break
         counts[match.group(1)] = int(match.group(2))
-    if "Total" not in counts:
-        raise ReportError(f"cell type report without a total in {log}")
+    total = counts.pop("Total", None)
+    if total is None or sum(counts.values()) != total:
+        raise ReportError(f"cell type report of {log} does not add up to its total")
+    repair = [name for name in counts if "repair" in name.lower()]
+    if any(name not in ("Timing Repair Buffer", "Timing Repair inverter") for name in repair):
+        raise ReportError(f"unknown repair cell type in {log}: {', '.join(repair)}")
 
     # The report leaves out a type that has no instance.
-    repair = counts.get("Timing Repair Buffer", 0)
+    physical = sum(counts.get(name, 0) for name in ("Fill cell", "Tap cell", "Tie cell"))
     return [
-        ("cells after layout", f"{counts['Total']:,}"),
-        ("timing repair buffers", f"{repair:,}"),
+        ("cells after layout, without fill, tap and tie cells", f"{total - physical:,}"),
+        ("timing repair buffers", f"{counts.get('Timing Repair Buffer', 0):,}"),
     ]
 
 
@@ -144,7 +147,7 @@ def layout_figures(logs):
         ("core utilization", f"{float(utilization):.1f} %"),
         ("die", f"{float(width):.2f} x {float(height):.2f} um, {float(die_area):,.1f} um2"),
     ]
-    rows += cell_usage(logs)
+    rows += cell_usage(log)
     return rows, [match.group(1) for match in groups["fail"]]
 
 
