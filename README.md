@@ -91,13 +91,13 @@ make lint elab test coverage formal mutants
 | `coverage` | every top-level and unit test again in coverage builds, plus ten seeds each of `RandomTrafficTest` and `FenceRandomTest` on both builds; line, branch and cover-point report |
 | `formal` | the SymbiYosys jobs in `dv/formal` but those of `formal-extra`, one target `formal-<job>` each |
 | `formal-extra` | `progress`, `progress_two_walkers`, `progress_repeat`, `progress_reach`, `stlb_walkers` and `stlb_bound_walkers` (outside CI) |
-| `mutants` | the rows of `dv/mutants/mutants.csv` caught by a unit testbench or an equivalence proof, each applied to a copy and run against its test or proof |
-| `mutants-top` | the rows caught by a top-level test (outside CI) |
+| `mutants` | the rows of `dv/mutants/mutants.csv` caught by a unit testbench, each applied to a copy and run against its test, and the eqy proof of row 19 |
+| `mutants-top` | the rows caught by a top-level test, and the equivalence proofs of rows 33 (eqy) and 34 (sby), outside CI |
 | `qemu` | the QEMU cross-check alone |
 | `soak` | `RandomTrafficTest` and `FenceRandomTest` on the further seeds of `dv/tests/cases/soak.json`, both builds (outside CI) |
 | `model` | the two Murphi models with rumur (outside CI) |
 | `synth` | OpenROAD flow synthesis and slow-corner timing of each build, with `scripts/flow_report.py` (needs `FLOW_HOME`) |
-| `pnr` | the whole OpenROAD flow with timing at both corners and the flow report (needs `FLOW_HOME`, outside CI) |
+| `pnr` | the whole OpenROAD flow on each build at its full sizes, with timing at both corners and the flow report (needs `FLOW_HOME`, outside CI); `LAYOUT_REDUCED=1` lays the large build out at reduced sizes instead |
 | `gates` | the synthesized netlist of each build from X in Icarus with `qreq_n` high and low at reset release, and `LatencyTest` on it in Verilator (needs `make synth` first, outside CI, `GATES_CHECK=reset` or `test` runs one of the two) |
 | `gates-routed` | the same two checks on the routed netlist of each build (needs `make pnr` first, outside CI) |
 
@@ -166,7 +166,7 @@ the memory returns each R beat 20 cycles after the AR transfer.
 | branch coverage of the shipped RTL | 90 % | 100.0 % (351/351) | 100.0 % (355/355) | `coverage` |
 | test-plan cover points hit | all | 69 of 69 | 70 of 70 | `coverage` |
 | formal jobs in CI | every job PASS | 13 of 13 PASS, all unbounded (9 by k-induction, 4 by PDR) | | `formal` |
-| formal jobs outside CI | every job PASS | `progress_two_walkers` PASS (bmc, 26 cycles), `progress_repeat` both covers reached, `progress_reach` all 10 covers reached (steps 12 to 24, 3,519 s), `stlb_walkers` PASS, `stlb_bound_walkers` PASS (PDR, unbounded, 3,986 s), `progress` PASS (bmc, 32 cycles, 1,162 s) | | `formal-extra` |
+| formal jobs outside CI | every job PASS | `progress_two_walkers` PASS (bmc, 26 cycles), `progress_repeat` both covers reached, `progress_reach` all 10 covers reached (steps 12 to 24, two of them through a second reset, 3,519 s), `stlb_walkers` PASS, `stlb_bound_walkers` PASS (PDR, unbounded, 3,986 s), `progress` PASS (bmc, 32 cycles, 1,162 s) | | `formal-extra` |
 | response bound at the `progress` sizes, from the unit bound proofs | 652 cycles | 568 cycles at one walker, 562 at two | | `formal` and `formal-extra` (`*_bound` and `*_bound_walkers` jobs) |
 | mutants caught by a unit testbench or eqy (14 rows) | each killed, proved equivalent or waived, at most 2 waived in the table | 12 killed, 1 proved equivalent (row 19), 1 waived (row 35, one of the table's two waivers) | | `mutants` |
 | mutants caught by a top-level test (16 rows) | as above | 13 killed (rows 1, 2, 5, 13, 14, 21, 22, 23, 27, 29, 30, 31, 36), 2 proved equivalent (row 33 by eqy, row 34 by sby), 1 waived (row 24, the table's other waiver) | | `mutants-top` |
@@ -205,9 +205,10 @@ limit of a measurement, with its reason. No test of the suite fails at this comm
 | item | reason |
 |---|---|
 | no layout on this RTL | `make pnr` and `make gates-routed` have not run on this RTL for either build, so neither build has its layout figures and this commit is not a release. The last layouts ran on earlier RTL: the small build missed hold at the fast corner by 0.07 ps, and the reduced-size large layout did not finish detailed routing. The new input minimum delay and hold margin in the flow config have not been through a layout. |
-| two-lookup property at two walkers | `miss_tracker_bound` proves at most two lookups per request between fence acceptances with one walker. With two walkers abc pdr did not finish within 15 minutes, so the `miss_tracker` job leaves the property out. A BMC of 24 cycles and every simulation check it. |
-| response bound at two walkers and build sizes | The `*_bound` jobs prove 568 cycles at the `progress` sizes with one walker, a memory that answers within 2 cycles and responses taken at once. Two walkers, the build sizes and slower subordinates are checked in simulation only, by the concurrent twins of every bound property. |
-| top-level mutants outside CI | The 16 rows caught by a top-level test run with `make mutants-top`, outside CI, because they take most of the mutant time on two cores. At this commit only rows 33 and 34 (proved equivalent) and 36 (killed) were run on this RTL. |
+| response bound at build sizes | The `*_bound` and `*_bound_walkers` jobs prove 568 cycles with one walker and 562 with two, at the `progress` sizes, with a memory that answers within 2 cycles and responses taken at once. The count of cycles with no free walker is an argument over proved limits, not a proof. The build sizes and slower subordinates are checked in simulation only, by the concurrent twins of the bound properties. The queued-stage twins count walk starts as the one-walker job does, so no twin follows the two-walker count, and two twins run in the small build only (see Verification, Simulation twins). |
+| top-level mutants outside CI | The 16 rows caught by a top-level test and the proofs of rows 33 and 34 run with `make mutants-top`, outside CI, because they take most of the mutant time on two cores. All 16 rows ran on RTL equal to this commit's, in one run of 46 minutes on two shared cores. |
+| mutant 34 proved by an sby miter | The requirements name eqy or mcy for equivalence proofs. eqy stopped undecided after 400 s on row 34, so it is proved with SymbiYosys instead, by k-induction on a miter of the port and its mutated copy that asserts equal outputs and equal state apart from the passthrough flag of an empty queue entry. The miter runs with 2 micro-TLB entries, not at the build sizes. Two faults planted in the mutated copy made the miter fail at step 1. |
+| late covers of `progress_reach` | Two of the three covers at step 24 were reached in traces that assert reset again after the first cycle (at step 10, and at steps 9, 10 and 13), which the assumptions of `progress` allow. Only the late response after a three-level walk was reached without a second reset. No cover past step 24 was run. |
 | one transfer while the Q-Channel closes | `req_ready` and `fence_ready` are flops, so one request or fence can still be transferred in the first cycle the synchronized QREQn is low. The block then denies, as the interface states. |
 | vaddr fence beside another fence | A fence with `use_vaddr` that runs beside the other hart's ASID-only or vaddr fence shares its scan and can take up to 2 x `STLB_SETS` + 4 cycles, as the interface states. |
 | lookups of a request behind a held response | A translated request queued behind a response the hart holds can be sent back by a fence without any sign at the ports. For such a request the testbench checks only the limit of two lookups between fence acceptances, not the limit per translation. |
