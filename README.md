@@ -181,8 +181,8 @@ the memory returns each R beat 20 cycles after the AR transfer.
 | synthesized netlist from X in Icarus, reset ending with `qreq_n` low: every control output known, stopped with ports closed, running after `qreq_n` rises | known, and the Q-Channel states of the interface | pass | pass | `gates` |
 | synthesized netlist under `LatencyTest` | pass | pass, same figures as RTL | pass, same figures as RTL | `gates` |
 | layout (`make pnr`) and routed netlist (`make gates-routed`) | every check of the requirements | not run on this RTL | not run on this RTL | `pnr`, `gates-routed` |
-| `.ci/run` on a clean clone, six cores (`taskset -c 2-7`) | none | 221 passed, 0 failed, 2,915 s (49 min) | | `.ci/run` |
-| `.ci/run` on a clean clone, held to two cores (`taskset -c 0,1`) | well inside 2 hours | 221 passed, 0 failed, 5,393 s (90 min): test 15 min, coverage 25 min, formal 19 min, mutants 30 min | | `.ci/run` |
+| `.ci/run` on a clean clone, held to two cores (`taskset -c 0,1`, `JOBS=2`, `MUTANT_JOBS=2`) while the large build's router used the other six | half an hour (aim), and inside the 2-hour limit of a CI run | 223 passed, 0 failed, 5,852 s (98 min): test 21 min, coverage 25 min, formal 15 min, mutants 35 min | | `.ci/run` |
+| lint (Verilator `-Wall`, slang) and elaboration checks, each build | no warning, latch, loop, undriven or multiply driven net | pass | pass | `lint`, `elab` (in `.ci/run`) |
 
 The worst setup path after synthesis of the small build is the combinational path from
 `fence_valid` to `qactive`. In the large build it runs from `m_axi_rdata` through the walker's
@@ -217,4 +217,4 @@ limit of a measurement, with its reason. No test of the suite fails at this comm
 | Murphi models | The models leave out global entries, the walk cache, Svnapot, the superpage flags and PTE changes, the message model has one port per hart and one walker, and the join of a waiting request to a new walk is not reached in the pipeline model (see Ordering and replay, What the models leave out). |
 | coverage counters | Verilator 5.052 generates no counter for the case arms of `vpn_mask` in `bg_pkg` and `vpn_part` in `bg_ptw`, so seven lines read zero in every run and count as missed. Toggle, expression and FSM coverage are not measured. |
 | gate-level scope | `make gates` runs the synthesized netlists with zero delay and no SDF. The walk and lookup counters need internal nets, so they are off in gate-level runs. |
-| CI times | The two CI runs ran side by side on one commit whose CI code equals this one's, the six-core run on cores 2 to 7 and the two-core run on cores 0 and 1, so the whole machine was not timed alone. On two cores the run takes 90 of the 120 minutes, and the eqy proof of mutant 19 alone takes about 29 of them (it runs beside the mutant runs and last), so it is the next job to move outside CI if the margin must grow. |
+| CI time over the aim | The requirements aim CI at half an hour. The one `.ci/run` of this code took 98 minutes on two cores while a layout routed on the other six, so it misses the aim and keeps 22 minutes of the 2-hour limit. The eqy proof of mutant 19 runs beside the mutant runs and sets the length of that stage (33 of its 35 minutes), so it is the first job to move outside CI if the margin must grow. The run was on a commit whose CI code equals this one's apart from a proof job that runs outside CI. It was not timed on the whole machine alone. |
