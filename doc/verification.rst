@@ -960,18 +960,18 @@ The testbench reads only the top-level ports there and no bound checker is bound
 and lookup counters and the assertions are off.
 
 Both synthesized netlists of the current RTL pass both checks, and ``LatencyTest`` gives the
-RTL's figures on each of them.
+RTL's figures on each of them. The routed netlist of the large build passes both checks as
+well, with the RTL's ``LatencyTest`` figures.
 
 Not yet done
 ------------
 
 - ``make gates-routed`` runs the same two checks on the routed netlist that ``make pnr``
-  leaves. It has not run on the current RTL for either build. On earlier RTL it passed on the
-  small build's layout, and the large build, then laid out at reduced sizes, did not finish
-  routing. Both builds are laid out whole, so the large build's routed netlist is checked
-  at its own sizes. ``make pnr LAYOUT_REDUCED=1`` keeps the reduced layout (the large build's
-  two walkers and 16-entry walk cache with the small build's micro-TLBs and shared TLB), and
-  ``make gates-routed LAYOUT_REDUCED=1`` then checks that netlist at the same sizes.
+  leaves. On the current RTL it has run on the large build's layout only, because the small
+  build's layout did not finish. ``make pnr LAYOUT_REDUCED=1`` keeps a reduced layout of the
+  large build (its two walkers and 16-entry walk cache with the small build's micro-TLBs and
+  shared TLB) in a folder of its own, and ``make gates-routed LAYOUT_REDUCED=1`` then checks
+  that netlist at the same sizes.
 - Every gate-level run is zero-delay. No SDF is annotated, so timing rests on the flow's
   static timing analysis alone.
 - The response bound is proved in pieces at the ``progress`` sizes, with one and with two
