@@ -159,7 +159,7 @@ the memory returns each R beat 20 cycles after the AR transfer.
 | ASID-only fence, no walk in flight | sets + 4 (36, 132) | 35 | 131 | `test` (`FenceLatencyTest`) |
 | ASID-only fence, from the last R beat of the walks in flight | sets + 4 (36, 132) | 16 | 112 | `test` (`FenceLatencyTest`) |
 | vaddr fence, no walk in flight | interface bound | 4 | 4 | `test` (`FenceLatencyTest`) |
-| worst response under back-to-back fences from both harts | bound `B` of the interface (2,104, 2,488) | 306 | 364 | `test` (`FenceStormTest`) |
+| worst response of port 3, which requests every page, under back-to-back fences from both harts | bound `B` of the interface (2,104, 2,488) | 306 | 364 | `test` (`FenceStormTest`) |
 | walk-cache reuse: PTE reads per miss in a walked 2 MiB region | 1 | 1 | 1 | `test` (`WalkCacheReuseTest`) |
 | Q-Channel accept after QREQn falls, idle block | none | 4 | 4 | `test` (`QChannelIdleTest`) |
 | shared-TLB and walk-cache read fraction, two-hart trace | 0.15 at most | 0.0025 | 0.0022 | `test` (`ActivityTest`) |
@@ -172,6 +172,7 @@ the memory returns each R beat 20 cycles after the AR transfer.
 | response bound at the `progress` sizes, from the unit bound proofs | 652 cycles | 568 cycles at one walker, 562 at two | | `formal` and `formal-extra` (`*_bound` and `*_bound_walkers` jobs) |
 | mutants caught by a unit testbench or eqy (14 rows) | each killed, proved equivalent or waived, at most 2 waived in the table | 12 killed, 1 proved equivalent (row 19), 1 waived (row 35, one of the table's two waivers) | | `mutants` |
 | mutants caught by a top-level test (16 rows) | as above | 13 killed (rows 1, 2, 5, 13, 14, 21, 22, 23, 27, 29, 30, 31, 36), 2 proved equivalent (row 33 by eqy, row 34 by sby), 1 waived (row 24, the table's other waiver) | | `mutants-top` |
+| mutant table: one-line RTL faults | 30, half in control logic | 30 rows, 15 control and 15 data | | `mutants`, `mutants-top` (`dv/mutants/mutants.csv`) |
 | message model (`bg_fence_msg`) | no error, under 5 min | 1,377,288 states, no error, 46 s | | `model` |
 | pipeline model (`bg_stlb_pipe`) | no error, under 5 min | 332,352 states, no error, 143 s | | `model` |
 | QEMU cross-check | no disagreement | 6,157 accesses, none | | `test` (`dv/qemu`) |
@@ -191,7 +192,7 @@ the memory returns each R beat 20 cycles after the AR transfer.
 | layout: core utilization | none | not finished on this RTL | 41.6 % | `pnr` |
 | routed netlist from X in Icarus, reset ending with `qreq_n` high and low | known, and the Q-Channel states of the interface | not run | pass, both | `gates-routed` |
 | routed netlist under `LatencyTest` | pass | not run | pass, same figures as RTL | `gates-routed` |
-| `.ci/run` on a clean clone, held to two cores (`taskset -c 0,1`, `JOBS=2`, `MUTANT_JOBS=2`) while the large build's router used the other six | half an hour (aim), and inside the 2-hour limit of a CI run | 223 passed, 0 failed, 5,852 s (98 min): test 21 min, coverage 25 min, formal 15 min, mutants 35 min | | `.ci/run` |
+| `.ci/run` on a clean clone, held to two cores (`taskset -c 0,1`, `JOBS=2`, `MUTANT_JOBS=2`) while the large build's router used the other six | half an hour (aim) | 223 passed, 0 failed, 5,852 s (98 min): test 21 min, coverage 25 min, formal 15 min, mutants 35 min | | `.ci/run` (`make lint elab test coverage formal mutants`) |
 | lint (Verilator `-Wall`, slang) and elaboration checks, each build | no warning, latch, loop, undriven or multiply driven net | pass | pass | `lint`, `elab` (in `.ci/run`) |
 
 The worst setup path after synthesis of the small build is the combinational path from
@@ -230,6 +231,7 @@ limit of a measurement, with its reason. No test of the suite fails at this comm
 | top-level mutants outside CI | The 16 rows caught by a top-level test and the proofs of rows 33 and 34 run with `make mutants-top`, outside CI, because they take most of the mutant time on two cores. All 16 rows ran on RTL equal to this commit's, in one run of 46 minutes on two shared cores. |
 | mutant 34 proved by an sby miter | The requirements name eqy or mcy for equivalence proofs. eqy stopped undecided after 400 s on row 34, so it is proved with SymbiYosys instead, by k-induction on a miter of the port and its mutated copy that asserts equal outputs and equal state apart from the passthrough flag of an empty queue entry. The miter runs with 2 micro-TLB entries, not at the build sizes. Two faults planted in the mutated copy made the miter fail at step 1. |
 | late covers of `progress_reach` | Two of the three covers at step 24 were reached in traces that assert reset again after the first cycle (at step 10, and at steps 9, 10 and 13), which the assumptions of `progress` allow. Only the late response after a three-level walk was reached without a second reset. No cover past step 24 was run. |
+| walk latency behind busy walkers | The requirements give 70 cycles from the miss for a three-level walk. A request that finds a free walker or a walk of its own page gets its response within 70 cycles (66 and 67 in `LatencyTest`), but a miss of another page that waits for a busy walker gets its response when that walker is free and has walked, at 134, 181 and 228 cycles in the small build and 114 and 115 in the large build for four pages missed in one cycle. The interface states the 70-cycle figure for requests that find a free walker or an equal walk (see Design review, row T4). |
 | one transfer while the Q-Channel closes | `req_ready` and `fence_ready` are flops, so one request or fence can still be transferred in the first cycle the synchronized QREQn is low. The block then denies, as the interface states. |
 | vaddr fence beside another fence | A fence with `use_vaddr` that runs beside the other hart's ASID-only or vaddr fence shares its scan and can take up to 2 x `STLB_SETS` + 4 cycles, as the interface states. |
 | lookups of a request behind a held response | A translated request queued behind a response the hart holds can be sent back by a fence without any sign at the ports. For such a request the testbench checks only the limit of two lookups between fence acceptances, not the limit per translation. |
@@ -238,4 +240,4 @@ limit of a measurement, with its reason. No test of the suite fails at this comm
 | Murphi models | The models leave out global entries, the walk cache, Svnapot, the superpage flags and PTE changes, the message model has one port per hart and one walker, and the join of a waiting request to a new walk is not reached in the pipeline model (see Ordering and replay, What the models leave out). |
 | coverage counters | Verilator 5.052 generates no counter for the case arms of `vpn_mask` in `bg_pkg` and `vpn_part` in `bg_ptw`, so seven lines read zero in every run and count as missed. Toggle, expression and FSM coverage are not measured. |
 | gate-level scope | `make gates` runs the synthesized netlists with zero delay and no SDF. The walk and lookup counters need internal nets, so they are off in gate-level runs. |
-| CI time over the aim | The requirements aim CI at half an hour. The one `.ci/run` of this code took 98 minutes on two cores while a layout routed on the other six, so it misses the aim and keeps 22 minutes of the 2-hour limit. The eqy proof of mutant 19 runs beside the mutant runs and sets the length of that stage (33 of its 35 minutes), so it is the first job to move outside CI if the margin must grow. The run was on a commit whose CI code equals this one's apart from a proof job that runs outside CI. It was not timed on the whole machine alone. |
+| CI time over the aim | The requirements aim CI at half an hour. The one `.ci/run` of this code took 98 minutes on two cores while a layout routed on the other six, so it misses the aim. The eqy proof of mutant 19 runs beside the mutant runs and sets the length of that stage (33 of its 35 minutes), so it is the first job to move outside CI if the margin must grow. The run was on a commit whose CI code equals this one's apart from a proof job that runs outside CI. It was not timed on the whole machine alone. |
