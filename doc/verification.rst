@@ -24,10 +24,10 @@ are transferred in one cycle). The running fence must be done by one cycle after
 or in the global fence's done cycle, and a pre-empted fence still running at a reset or at the
 end of a test is an error.
 
-QEMU's riscv64 system emulator cross-checks the model. The project's own S-mode and U-mode
-programs run over page tables from the same generator, and every translation and fault cause
-is compared with the model. Svnapot cases are checked against the model alone, because QEMU
-runs with Svnapot off.
+Spike and QEMU's riscv64 system emulator cross-check the model. The project's own S-mode and
+U-mode programs run on each of them over page tables from the same generator, and every
+translation and fault cause is compared with the model. Svnapot cases are checked against the
+model alone, because both emulators run with Svnapot off.
 
 Only the shared TLB and the walker have unit testbenches. Every unit has a bound checker
 module with concurrent assertions, and every simulation runs with them on and from random
@@ -61,8 +61,8 @@ Testbenches
      - the reference model's own rules
      - hand-written tables and expected answers
    * - ``dv/qemu``
-     - the reference model against QEMU
-     - QEMU
+     - the reference model against Spike and QEMU
+     - Spike and QEMU
 
 Top-level tests
 ---------------

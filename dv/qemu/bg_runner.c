@@ -2,7 +2,8 @@
 
 #include "bg_tlb.h"
 
-/* VIRT MACHINE */
+/* VIRT MACHINE
+   Spike places its UART and CLINT at the same addresses. */
 #define UART_BASE 0x10000000UL
 #define UART_LSR 5
 #define UART_LSR_THRE 0x20
@@ -92,11 +93,26 @@ static void put_field(uint64_t value) {
   put_hex(value);
 }
 
+#ifdef BG_SPIKE
+/* HTIF
+   Spike has no test device. The host polls tohost, and an odd value ends the
+   run with the exit status in the upper bits. */
+volatile uint64_t tohost __attribute__((aligned(64)));
+volatile uint64_t fromhost __attribute__((aligned(64)));
+
+static void finish(uint32_t code) {
+  uint64_t status = code == TEST_PASS ? 0 : code >> 16;
+  tohost = (status << 1) | 1;
+  for (;;) {
+  }
+}
+#else
 static void finish(uint32_t code) {
   *(volatile uint32_t *)TEST_DEVICE = code;
   for (;;) {
   }
 }
+#endif
 
 void bg_fatal(uint64_t cause, uint64_t epc, uint64_t tval) {
   put_string("F");

@@ -6,7 +6,7 @@ import sys
 import time
 from dataclasses import dataclass, field
 from pathlib import Path
-from typing import Dict, List, Optional, Set, Tuple
+from typing import Dict, List, Optional, Sequence, Set, Tuple
 
 import pytest
 
@@ -103,6 +103,7 @@ class Program:
     probe_load: int
     probe_store: int
     case_table: int
+    objects: List[Path] = field(default_factory=list)
 
 
 @dataclass
@@ -188,10 +189,11 @@ def read_symbols(elf: Path) -> Dict[str, int]:
     return symbols
 
 
-def runner_program(emulator: "Emulator", elf: Path) -> Program:
+def runner_program(emulator: "Emulator", elf: Path, objects: Sequence[Path] = ()) -> Program:
     symbols = read_symbols(elf)
     return Program(emulator=emulator, elf=elf, probe_load=symbols["bg_probe_load"],
-                   probe_store=symbols["bg_probe_store"], case_table=symbols["bg_case_table"])
+                   probe_store=symbols["bg_probe_store"], case_table=symbols["bg_case_table"],
+                   objects=list(objects))
 
 
 def worker_name() -> str:

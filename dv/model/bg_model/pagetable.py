@@ -177,7 +177,7 @@ def generate(seed: int, phys_base: int, phys_size: int,
              faults: bool = True) -> PageTableImage:
     """Build a random Sv39 page-table image with every PTE fault encoding.
 
-    The QEMU cross-check uses this function too, so its arguments and the
+    The Spike and QEMU cross-checks use this function too, so its arguments and the
     fields of PageTableImage and Target stay as they are.
 
     seed          fixes everything, so one seed always gives one image.

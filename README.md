@@ -87,13 +87,13 @@ make lint elab test coverage formal mutants
 |---|---|
 | `lint` | Verilator `-Wall` and slang on each build, waivers in `rtl/bg_lint.vlt` |
 | `elab` | Yosys (read_slang) on each build: no latch outside the clock gate, no loop, no undriven or multiply driven net |
-| `test` | pytest over `dv/`: unit testbenches of the shared TLB and the walker, the reference model's own tests, every top-level test on both builds, and the QEMU cross-check (`JOBS` sets the pytest-xdist workers) |
+| `test` | pytest over `dv/`: unit testbenches of the shared TLB and the walker, the reference model's own tests, every top-level test on both builds, and the QEMU and Spike cross-checks (`JOBS` sets the pytest-xdist workers) |
 | `coverage` | every top-level and unit test again in coverage builds, plus ten seeds each of `RandomTrafficTest` and `FenceRandomTest` on both builds; line, branch and cover-point report |
 | `formal` | the SymbiYosys jobs in `dv/formal` but those of `formal-extra`, one target `formal-<job>` each |
 | `formal-extra` | `progress`, `progress_two_walkers`, `progress_repeat`, `progress_reach`, `stlb_walkers` and `stlb_bound_walkers` (outside CI) |
 | `mutants` | the rows of `dv/mutants/mutants.csv` caught by a unit testbench, each applied to a copy and run against its test, and the eqy proof of row 19 |
 | `mutants-top` | the rows caught by a top-level test, and the equivalence proofs of rows 33 (eqy) and 34 (sby), outside CI |
-| `qemu` | the QEMU cross-check alone |
+| `qemu` | the QEMU and Spike cross-checks alone |
 | `soak` | `RandomTrafficTest` and `FenceRandomTest` on the further seeds of `dv/tests/cases/soak.json`, both builds (outside CI) |
 | `model` | the two Murphi models with rumur (outside CI) |
 | `synth` | OpenROAD flow synthesis and slow-corner timing of each build, with `scripts/flow_report.py` (needs `FLOW_HOME`) |
@@ -101,18 +101,22 @@ make lint elab test coverage formal mutants
 | `gates` | the synthesized netlist of each build from X in Icarus with `qreq_n` high and low at reset release, and `LatencyTest` on it in Verilator (needs `make synth` first, outside CI, `GATES_CHECK=reset` or `test` runs one of the two) |
 | `gates-routed` | the same two checks on the routed netlist of each build (needs `make pnr` first, outside CI) |
 
-Python packages (cocotb 2.1.0, pyuvm 5.0.0, cocotbext-axi 0.1.28, pytest, pytest-xdist) are
-installed by `.ci/run` into `build/venv`. Verilator 5.052, slang, Yosys with read_slang,
-SymbiYosys with Yices, eqy (for two of the equivalent mutants), Icarus Verilog and the OpenROAD
-flow scripts must be on the machine, and rumur for `make model`. The QEMU cross-check needs
-the Debian packages qemu-system-riscv and gcc-riscv64-unknown-elf.
+Python packages (cocotb 2.1.0, pyuvm 5.0.0, cocotbext-axi 0.1.28, pytest, pytest-xdist,
+spike 0.0.5.dev20) are installed by `.ci/run` into `build/venv`. Verilator 5.052, slang, Yosys
+with read_slang, SymbiYosys with Yices, eqy (for two of the equivalent mutants), Icarus Verilog
+and the OpenROAD flow scripts must be on the machine, and rumur for `make model`. The
+cross-checks need the Debian packages qemu-system-riscv, gcc-riscv64-unknown-elf and
+device-tree-compiler (Spike runs `dtc` at start), and `.ci/run` installs them when they are
+missing.
 
-The requirements ask for Spike to cross-check the reference model. Spike is not served by any
-package registry available to this project, so the nearest served tool stands in for it:
-QEMU's riscv64 system emulator runs the project's own S-mode and U-mode programs (in
-`dv/qemu`) on the virt machine with Svade behaviour and Svnapot off, over page tables from the
-same generator the top-level tests use, and every translation and fault cause is compared with
-the reference model. Svnapot cases are checked against the model alone.
+Spike cross-checks the reference model, as the requirements ask. It comes from the PyPI
+package `spike` (Python bindings of Spike, version 0.0.5.dev20), whose wheel carries the Spike
+simulator itself and is built for CPython 3.11 on x86-64 Linux only. Spike runs the project's
+own S-mode and U-mode programs (in `dv/qemu`) over page tables from the same generator the
+top-level tests use, with Svadu, Svnapot and Svpbmt left out of its ISA string, and every
+translation and fault cause is compared with the reference model. QEMU's riscv64 system
+emulator runs the same programs and tables on the virt machine with Svade behaviour and
+Svnapot off, as a second check. Svnapot cases are checked against the model alone.
 
 ## Verification
 
@@ -134,9 +138,9 @@ proofs, the coverage rules and the activity trace are in
 
 Figures from `make test` (both builds, random initial state, assertions on), `make coverage`,
 `make formal`, `make formal-extra`, `make mutants`, `make mutants-top`, `make model`,
-`make soak`, `make synth`, `make gates`, `make pnr` and `make gates-routed`, all on the RTL of
-this commit. `make model` and `make soak` ran on an earlier commit with the same RTL and models,
-before the testbench took satp from the port, and were not run again.
+`make soak`, `make qemu`, `make synth`, `make gates`, `make pnr` and `make gates-routed`, all
+on the RTL of this commit. `make model` and `make soak` ran on an earlier commit with the same RTL and
+models, before the testbench took satp from the port, and were not run again.
 Latencies are in cycles from the cycle the request or fence is presented with ready high, and
 the memory returns each R beat 20 cycles after the AR transfer.
 
@@ -176,6 +180,7 @@ the memory returns each R beat 20 cycles after the AR transfer.
 | message model (`bg_fence_msg`) | no error, under 5 min | 1,377,288 states, no error, 46 s | | `model` |
 | pipeline model (`bg_stlb_pipe`) | no error, under 5 min | 332,352 states, no error, 143 s | | `model` |
 | QEMU cross-check | no disagreement | 6,157 accesses, none | | `test` (`dv/qemu`) |
+| Spike cross-check | no disagreement | 6,157 accesses, none | | `qemu` (`dv/qemu`, 19 passed in 43 s on one core) |
 | further seeds of `RandomTrafficTest` (1001 to 1510) and `FenceRandomTest` (2001 to 2150), each item from its own Verilator seed | no failure | 660 of 660 pass | 660 of 660 pass | `soak` (1,320 items in 34 min on 6 cores) |
 | cells after synthesis | none | 34,315 | 57,445 | `synth` |
 | cell area after synthesis (um2) | none | 5,331.8 | 10,105.6 | `synth` |
@@ -235,7 +240,7 @@ limit of a measurement, with its reason. No test of the suite fails at this comm
 | one transfer while the Q-Channel closes | `req_ready` and `fence_ready` are flops, so one request or fence can still be transferred in the first cycle the synchronized QREQn is low. The block then denies, as the interface states. |
 | vaddr fence beside another fence | A fence with `use_vaddr` that runs beside the other hart's ASID-only or vaddr fence shares its scan and can take up to 2 x `STLB_SETS` + 4 cycles, as the interface states. |
 | lookups of a request behind a held response | A translated request queued behind a response the hart holds can be sent back by a fence without any sign at the ports. For such a request the testbench checks only the limit of two lookups between fence acceptances, not the limit per translation. |
-| QEMU cross-check limits | Gigapages that map above QEMU's RAM are only checked to translate, since QEMU answers an access fault there, and fences are not exercised on QEMU. |
+| cross-check limits | Gigapages that map above the 4 GiB of emulator RAM are only checked to translate, since QEMU and Spike answer an access fault there, and fences are not exercised on either emulator. |
 | testbench memory | EXOKAY is never returned. |
 | Murphi models | The models leave out global entries, the walk cache, Svnapot, the superpage flags and PTE changes, the message model has one port per hart and one walker, and the join of a waiting request to a new walk is not reached in the pipeline model (see Ordering and replay, What the models leave out). |
 | coverage counters | Verilator 5.052 generates no counter for the case arms of `vpn_mask` in `bg_pkg` and `vpn_part` in `bg_ptw`, so seven lines read zero in every run and count as missed. Toggle, expression and FSM coverage are not measured. |
