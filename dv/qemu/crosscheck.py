@@ -64,6 +64,7 @@ GENERATOR = dict(contexts=2, pages_per_kind=2, global_pages=1)
 # must also reach a frame in emulator RAM at least once
 REQUIRED_KINDS = set(pagetable.FAULT_KINDS) | {"4k", "2m", "1g"}
 REQUIRED_TRANSLATED = {"4k", "2m", "1g", "d_clear"}
+NAPOT_KINDS = {"64k"}
 DIRECTED_TRANSLATED = {"permission", "d_clear", "rsw", "4k", "2m", "1g", "nonleaf_g",
                        "nonleaf_g_l2", "global_two_asids", "private_two_asids",
                        "passthrough_m", "passthrough_bare"}
@@ -113,6 +114,7 @@ class Report:
     translated: Set[str] = field(default_factory=set)
     problems: List[str] = field(default_factory=list)
     seconds: float = 0.0
+    seen: List[Tuple[Access, Outcome, Optional[int]]] = field(default_factory=list)
 
 
 # HELPERS
@@ -392,10 +394,11 @@ def cross_check(program: Program, scenario: Scenario, report: Report) -> None:
             number = first + slot
             result = predictions[number]
             address, _ = access_address(access, slot)
+            stored_at = landed.pop(number, None)
             report.ran += 1
             report.kinds.add(access.kind)
-            problem = compare(emulator, access, address, result, outcome,
-                              landed.pop(number, None))
+            report.seen.append((access, outcome, stored_at))
+            problem = compare(emulator, access, address, result, outcome, stored_at)
             if not problem and result.fault == FAULT_NONE and result.paddr < RAM_END:
                 report.translated.add(access.kind)
             if problem:
@@ -643,13 +646,75 @@ def denied_scenario(level: int) -> Scenario:
     return Scenario(f"denied_l{level}", tables.words, tables.table_frames, accesses, deny)
 
 
-def generated_scenario(seed: int) -> Tuple[Scenario, pagetable.PageTableImage]:
+def napot_scenario() -> Tuple[Scenario, Dict[int, int]]:
+    """64 KiB pages and reserved N encodings, with the frame each mapped 4 KiB page must reach."""
+    tables = Tables()
+    satp, root = tables.root(9)
+    level1 = tables.pointer(root, 1)
+    level0 = tables.pointer(level1, 2)
+    accesses: List[Access] = []
+    frames: Dict[int, int] = {}
+
+    def region(start: int, flags: int, pages: Sequence[int], kind: str,
+               filled: bool = True) -> None:
+        base = tables.take(16)
+        for sub in range(16) if filled else pages:
+            tables.leaf(level0, start + sub, (base >> 12) | sv39.NAPOT_64K_LOW, flags)
+        for sub in pages:
+            vaddr = vaddr_of(1, 2, start + sub)
+            accesses.extend(every_combination(satp, vaddr, kind))
+            if flags & PTE_A:
+                frames[vaddr] = base + sub * FRAME
+
+    # 64 KIB PAGES
+    region(0, GOOD | PTE_N, (3, 12), "64k")
+    region(16, GOOD | PTE_N | PTE_U, (0, 15), "64k")
+    region(32, (GOOD & ~PTE_D) | PTE_N, (6, 9), "napot_d_clear")
+    region(48, (GOOD & ~PTE_A) | PTE_N, (1,), "napot_a_clear")
+
+    # The other 15 PTEs of this region are zero, so the frame can only come from the
+    # VPN bits that replace PPN[3:0] of the one PTE that is read.
+    region(64, GOOD | PTE_N, (5,), "64k_single_pte", filled=False)
+
+    # RESERVED ENCODINGS
+    for low in range(16):
+        if low != sv39.NAPOT_64K_LOW:
+            tables.leaf(level0, 80 + low, (tables.take(16) >> 12) | low, GOOD | PTE_N)
+            accesses.extend(every_combination(satp, vaddr_of(1, 2, 80 + low), "napot_bad_ppn"))
+    for skew in (0, sv39.NAPOT_64K_LOW):
+        tables.leaf(level1, 3 + skew, (tables.take(512) >> 12) | skew, GOOD | PTE_N)
+        accesses.extend(every_combination(satp, vaddr_of(1, 3 + skew, 0x10), "napot_2m"))
+    tables.leaf(root, 2, 0xC000_0000 >> 12, GOOD | PTE_N)
+    accesses.extend(every_combination(satp, vaddr_of(2, 0, 0x10), "napot_1g"))
+    middle = tables.pointer(root, 3, PTE_N)
+    tables.leaf(tables.pointer(middle, 4), 5, tables.take() >> 12, GOOD)
+    accesses.extend(every_combination(satp, vaddr_of(3, 4, 5), "nonleaf_n_l2"))
+    tables.leaf(tables.pointer(level1, 20, PTE_N), 6, tables.take() >> 12, GOOD)
+    accesses.extend(every_combination(satp, vaddr_of(1, 20, 6), "nonleaf_n"))
+
+    return Scenario("napot", tables.words, tables.table_frames, accesses), frames
+
+
+def napot_pages(vaddr: int) -> List[int]:
+    """The target's own 4 KiB page and the first and last page of its 64 KiB region."""
+    region = vaddr & ~0xFFFF
+    own = vaddr & ~(FRAME - 1)
+    return [own] + [region | (sub << 12) for sub in (0, 15) if region | (sub << 12) != own]
+
+
+def generated_scenario(seed: int,
+                       napot: bool = False) -> Tuple[Scenario, pagetable.PageTableImage]:
     image = pagetable.generate(seed, PHYS_BASE, PHYS_SIZE, **GENERATOR)
     accesses = []
     for target in image.targets():
-        if target.kind == "64k":
-            continue
-        accesses.extend(every_combination(target.satp, target.vaddr, target.kind))
+        if target.kind in NAPOT_KINDS:
+            if not napot:
+                continue
+            vaddrs = napot_pages(target.vaddr)
+        else:
+            vaddrs = [target.vaddr]
+        for vaddr in vaddrs:
+            accesses.extend(every_combination(target.satp, vaddr, target.kind))
     return Scenario(f"seed_{seed}", dict(image.words), set(image.table_frames), accesses), image
 
 
@@ -658,6 +723,7 @@ class CrossCheck:
     """Cross-check tests run on every emulator. A subclass sets emulator."""
 
     emulator: Emulator
+    napot = False
 
     @pytest.fixture(scope="class")
     @classmethod
@@ -666,13 +732,15 @@ class CrossCheck:
 
     @pytest.mark.parametrize("seed", SEEDS)
     def test_generated_tables(self, program, seed):
-        scenario, _ = generated_scenario(seed)
+        scenario, _ = generated_scenario(seed, self.napot)
         report = Report()
         cross_check(program, scenario, report)
-        missing = REQUIRED_KINDS - report.kinds
+        required = REQUIRED_KINDS | (NAPOT_KINDS if self.napot else set())
+        missing = required - report.kinds
         if missing:
             report.problems.append(f"kinds never run on {self.emulator.name}: {sorted(missing)}")
-        finish(self.emulator, report, f"seed_{seed}", REQUIRED_TRANSLATED)
+        finish(self.emulator, report, f"seed_{seed}",
+               REQUIRED_TRANSLATED | (NAPOT_KINDS if self.napot else set()))
 
     def test_directed_tables(self, program):
         scenario = directed_scenario()
