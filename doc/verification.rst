@@ -26,8 +26,10 @@ end of a test is an error.
 
 Spike and QEMU's riscv64 system emulator cross-check the model. The project's own S-mode and
 U-mode programs run on each of them over page tables from the same generator, and every
-translation and fault cause is compared with the model. Svnapot cases are checked against the
-model alone, because both emulators run with Svnapot off.
+translation and fault cause is compared with the model. Spike runs with Svnapot, so it also
+checks the 64 KiB pages and the reserved N encodings, and a hand-placed table checks that it
+maps two 4 KiB pages of one 64 KiB region to their own frames. QEMU runs with Svnapot off and
+leaves the 64 KiB pages out.
 
 Only the shared TLB and the walker have unit testbenches. Every unit has a bound checker
 module with concurrent assertions, and every simulation runs with them on and from random

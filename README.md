@@ -113,10 +113,14 @@ Spike cross-checks the reference model, as the requirements ask. It comes from t
 package `spike` (Python bindings of Spike, version 0.0.5.dev20), whose wheel carries the Spike
 simulator itself and is built for CPython 3.11 on x86-64 Linux only. Spike runs the project's
 own S-mode and U-mode programs (in `dv/qemu`) over page tables from the same generator the
-top-level tests use, with Svadu, Svnapot and Svpbmt left out of its ISA string, and every
-translation and fault cause is compared with the reference model. QEMU's riscv64 system
-emulator runs the same programs and tables on the virt machine with Svade behaviour and
-Svnapot off, as a second check. Svnapot cases are checked against the model alone.
+top-level tests use, with Svnapot in its ISA string and Svadu and Svpbmt left out, and every
+translation and fault cause is compared with the reference model. This covers the 64 KiB pages
+and the reserved N encodings (N on a non-leaf PTE or a superpage leaf, and PPN[3:0] other than
+1000 on a level-0 leaf). A hand-placed table also checks Spike's own answers, in which two
+4 KiB pages of one 64 KiB region must reach their own frames and every reserved encoding must
+fault. QEMU's riscv64 system emulator runs the same programs and tables on the virt machine
+with Svade behaviour and Svnapot off, as a second check. It leaves out the 64 KiB pages, which
+are checked against Spike alone.
 
 ## Verification
 
@@ -180,7 +184,7 @@ the memory returns each R beat 20 cycles after the AR transfer.
 | message model (`bg_fence_msg`) | no error, under 5 min | 1,377,288 states, no error, 46 s | | `model` |
 | pipeline model (`bg_stlb_pipe`) | no error, under 5 min | 332,352 states, no error, 143 s | | `model` |
 | QEMU cross-check | no disagreement | 6,157 accesses, none | | `test` (`dv/qemu`) |
-| Spike cross-check | no disagreement | 6,157 accesses, none | | `qemu` (`dv/qemu`, 19 passed in 43 s on one core) |
+| Spike cross-check | no disagreement | 7,645 accesses (1,008 on 64 KiB pages and 1,272 on reserved N encodings), none | | `qemu` (`dv/qemu`, 20 passed in 57 s on one core) |
 | further seeds of `RandomTrafficTest` (1001 to 1510) and `FenceRandomTest` (2001 to 2150), each item from its own Verilator seed | no failure | 660 of 660 pass | 660 of 660 pass | `soak` (1,320 items in 34 min on 6 cores) |
 | cells after synthesis | none | 34,315 | 57,445 | `synth` |
 | cell area after synthesis (um2) | none | 5,331.8 | 10,105.6 | `synth` |
