@@ -17,8 +17,8 @@ from bg_model.sv39 import (ACCESS_EXECUTE, ACCESS_READ, ACCESS_WRITE, FAULT_NONE
 
 QEMU = "qemu-system-riscv64"
 
-# QEMU drops A/D updates and Svnapot to match the block. Svpbmt is off because
-# the block faults every PBMT encoding other than zero.
+# QEMU faults clear A/D bits as the block does. Svnapot is off, so the 64 KiB pages are
+# left to Spike, and Svpbmt is off because the block faults every PBMT encoding but zero.
 QEMU_CPU = "rv64,svadu=false,svade=true,svnapot=false,svpbmt=false"
 
 
