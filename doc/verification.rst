@@ -112,15 +112,43 @@ Top-level tests
        ``RefillRaceTest``, ``AcceptanceRefillTest``, ``AcceptanceHitTest``,
        ``QueuedInstallTest``, ``ReplayedFenceTest``, ``FencePairTest``, ``VaddrFenceTest``,
        ``FenceLatencyTest``, ``FenceStormTest``, ``ArreadyFenceTest`` (each form from each
-       hart while a PTE read waits on ARREADY), ``ArreadyRandomTest``
+       hart while a PTE read waits on ARREADY), ``ArreadyRandomTest``,
+       ``SuperpageSetsFenceTest`` (a 64 KiB, 2 MiB or 1 GiB page cached in two sets, a vaddr
+       fence naming a third set, lookups during the scan)
    * - walk cache
      - ``WalkCacheReuseTest``, ``NonLeafFenceTest``
    * - Q-Channel
      - ``QChannelIdleTest``, ``QChannelDenyTest``, ``QChannelHandshakeSweepTest``,
        ``QChannelWakeClearTest``, ``QActiveStoppedTest`` (clock stopped),
-       ``QChannelResetTest``, ``QChannelEarliestTest``, ``QChannelSameCycleTest``
+       ``QChannelResetTest``, ``QChannelEarliestTest``, ``QChannelSameCycleTest``,
+       ``QChannelLeafWaitTest`` (QREQn falling from 6 cycles before to 14 after a leaf's R
+       beat, alone, behind shared-TLB hits or next to a second walk's leaf, with the SRAM
+       watched while stopped)
    * - activity
      - ``ActivityTest`` (the trace below)
+   * - corner case: a fence arrives while a PTE read is in flight
+     - ``FenceDuringReadTest`` (leaf and pointer reads, checked to be in flight at
+       acceptance), ``FenceLatencyTest`` and ``ArreadyFenceTest`` (each level, each form),
+       ``FenceDirectedTest``, ``FenceErrorBeatTest`` (fences from two cycles before to two
+       after a SLVERR or DECERR beat, from either hart or both in one cycle, with a second
+       walk in flight in the large build), ``FenceSatpLeafBeatTest``
+   * - corner case: an ASID-only flush spares global entries
+     - ``AsidFenceSparesGlobalTest`` (G on the leaf), ``FenceDirectedTest``,
+       ``ReplayBeforeDoneTest``, ``GlobalPathAsidTest`` (G only on a level-2 or level-1
+       pointer, walks that start from a cached pointer, ASIDs 1 and 0x8001, no PTE read after
+       the fence from either TLB)
+   * - corner case: a NAPOT PTE has a reserved encoding
+     - ``PteFaultTest`` (one random PPN[3:0] per image, N on superpage leaves and a level-1
+       pointer), ``SuperpageEncodingTest`` (all 16 PPN[3:0] values, N on leaves and pointers of
+       levels 1 and 2, each misaligned PPN bit of 2 MiB and 1 GiB leaves, each reserved bit and
+       PBMT value, read again by every request and seen at once when repaired without a fence)
+   * - corner case: both harts miss one page while one changes satp
+     - ``SatpChangeTest``, ``SatpRaceTest``, ``SharedProcessTest``, ``FenceSatpLeafBeatTest``
+       (satp write and a covering fence each one cycle before, in or after the leaf's R beat,
+       to another ASID, to Bare or to a new root of the same ASID)
+   * - corner case: reset under traffic with walks outstanding
+     - ``ResetMidTrafficTest`` (a read outstanding at each reset), ``FenceResetTest``,
+       ``ResetHandshakeTest``, ``ResetRandomTest``
 
 Every test runs on both builds with fixed seeds. The table in Design review maps each review
 finding to its tests. ``RandomTrafficTest`` and ``FenceRandomTest`` take their seeds from the
