@@ -5,3 +5,6 @@ lint_off -rule UNUSEDSIGNAL -file "*bg_pkg.sv" -match "Bits of function variable
 
 // The walk cache keys on VPN[2] and VPN[2:1], so the level-0 index bits of the probe VPN are unread.
 lint_off -rule UNUSEDSIGNAL -file "*bg_wc_probe_if.sv" -match "*'vpn'[8:0]*"
+
+// The bound checker reads the SLOT_WAIT flags only in its two-walker twins.
+lint_off -rule UNUSEDSIGNAL -file "*bg_bound_checker.sv" -match "*'slot_waiting'*"

@@ -20,6 +20,7 @@ bind bg_tlb_top bg_bound_checker #(
     .slot_attached (u_miss_tracker.slot_attached),
     .slot_walker   (u_miss_tracker.slot_walker_q),
     .queued        (u_miss_tracker.queued_q),
+    .slot_waiting  (u_miss_tracker.slot_waiting),
     .accept_any    (u_miss_tracker.accept_any),
     .fence_running (u_miss_tracker.fence_running),
     .walk_start    (u_miss_tracker.walk_start),

@@ -27,6 +27,7 @@ module bg_bound_checker
     input logic [NUM_PORTS-1:0]                         slot_attached,
     input logic [NUM_PORTS-1:0][WALKER_INDEX_WIDTH-1:0] slot_walker,
     input logic [NUM_PORTS-1:0]                         queued,
+    input logic [NUM_PORTS-1:0]                         slot_waiting,
     input logic                                         accept_any,
     input logic                                         fence_running,
 
@@ -59,6 +60,12 @@ module bg_bound_checker
   localparam int unsigned FILL_BOUND = 188;
   localparam int unsigned RESPONSE_BOUND = 568;
   localparam int unsigned OTHER_INSTALLS = 2 * (NUM_WALKERS - 1);
+
+  // Queued stage of the two-walker job. Walk starts do not depend on timing. The free cycles
+  // take at most four retry rounds, each the grant wait of a_grant_bound and three slot cycles,
+  // and that grant wait equals the 12 cycles the job assumes at two walkers.
+  localparam int unsigned WAIT_STARTS = 4;
+  localparam int unsigned WALKERS_FREE_TOTAL = NUM_PORTS * (GRANT_BOUND + OTHER_INSTALLS + 3) - 1;
 
   // A read counts for at most two cycles from its AR transfer and then only in its R cycle, as
   // if R came within two cycles.
@@ -235,7 +242,10 @@ module bg_bound_checker
         slot_attached[port] |-> int'(attach_wait_q[port]) <= WALK_BOUND);
   end
 
-  // The queued-stage limits are proved for one walker only.
+  // QUEUED STAGE
+  // Both jobs count the cycles with a walker free and no fence running. At two walkers a slot that
+  // is not the oldest can retry, and a slot that is not queued can start a walk beside the oldest,
+  // so that job counts only the walk starts in cycles where the slot waits in SLOT_WAIT.
   if (NUM_WALKERS == 1) begin : g_queue
     logic                 walker_free;
     age_t [NUM_PORTS-1:0] queue_starts_q;
@@ -264,6 +274,37 @@ module bg_bound_checker
       assert property (@(posedge clk) disable iff (!rst_n || ($time == 0))
           queued[port] && walker_free && !fence_running |->
           int'(free_total_q[port]) <= FREE_TOTAL);
+    end
+  end else if (NUM_WALKERS == 2) begin : g_queue_walkers
+    logic                 walker_free;
+    age_t [NUM_PORTS-1:0] wait_starts_q;
+    age_t [NUM_PORTS-1:0] free_total_q;
+
+    assign walker_free = !(&walk_busy);
+
+    always_ff @(posedge clk) begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (!rst_n || !queued[port] || accept_any) begin
+          wait_starts_q[port] <= '0;
+          free_total_q[port]  <= '0;
+        end else begin
+          if ((|walk_start) && slot_waiting[port]) begin
+            wait_starts_q[port] <= older(wait_starts_q[port]);
+          end
+          if (walker_free && !fence_running) free_total_q[port] <= older(free_total_q[port]);
+        end
+      end
+    end
+
+    for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
+      a_wait_starts_bound :
+      assert property (@(posedge clk) disable iff (!rst_n || ($time == 0))
+          queued[port] |-> int'(wait_starts_q[port]) <= WAIT_STARTS);
+
+      a_walkers_free_total_bound :
+      assert property (@(posedge clk) disable iff (!rst_n || ($time == 0))
+          queued[port] && walker_free && !fence_running |->
+          int'(free_total_q[port]) <= WALKERS_FREE_TOTAL);
     end
   end
 
