@@ -671,9 +671,18 @@ is the job's limit plus what a second walker can add.
   response refused, and fill waits past the 189-cycle window, are left out. A fence that
   withdraws a refused response starts the head's age again, because the proof takes every
   response at once and never sees a withdrawal.
-- The queued-stage twins (3 walk starts, 52 counted cycles) count as the one-walker job does,
-  so they run in the small build only. The two-walker job counts only the starts in cycles
-  where the slot waits, and no twin follows that count.
+- The queued stage has its own pair of twins for each job. The one-walker pair runs in the
+  small build and counts every walk start while the slot is queued, as ``miss_tracker_bound``
+  does. The two-walker pair runs in the large build and counts only the starts in cycles where
+  the slot waits in ``SLOT_WAIT``, as ``miss_tracker_bound_walkers`` does. No twin follows the
+  queued stage at more than two walkers.
+- The number of walk starts does not depend on timing, so the start limits are the jobs' own.
+  Both jobs prove that the free cycles of a queued slot fall in at most four retry rounds, one
+  for each port. A round is the grant wait of ``a_grant_bound`` and the ``SLOT_WAIT`` and
+  ``SLOT_LOOKUP`` cycles, 13 + 2 x (``NUM_WALKERS`` - 1) cycles, so the limit is 52 cycles with
+  one walker and 60 with two. A counted cycle has no fence running, so it never holds the scan
+  cycles that the grant twin leaves out. The build sizes therefore add nothing to the jobs'
+  limits.
 
 .. list-table::
    :header-rows: 1
@@ -706,8 +715,11 @@ is the job's limit plus what a second walker can add.
      - attached stage
      - 9 cycles
    * - ``a_queue_starts_bound``, ``a_free_total_bound``
-     - queued stage, small build only
+     - queued stage of ``miss_tracker_bound``, small build only
      - 3 starts, 52 cycles
+   * - ``a_wait_starts_bound``, ``a_walkers_free_total_bound``
+     - queued stage of ``miss_tracker_bound_walkers``, large build only
+     - 4 starts in ``SLOT_WAIT`` cycles, 60 cycles
    * - ``a_response_held``, ``a_request_room``, ``a_response_bound``
      - ``port_bound``
      - 568 cycles for the head request
@@ -716,6 +728,16 @@ Each twin fired on at least one fault planted in a scratch copy of the RTL and r
 ``RandomTrafficTest``, ``FenceRandomTest`` or ``FenceDirectedTest`` on the small build. A frozen
 lookup arbiter pointer and an install age limit of 15 cycles fired no twin and failed no test,
 because they only cost cycles within the limits.
+
+The two-walker queued-stage twins were checked the same way on the large build:
+
+- A waiting slot that retries only when one more walker is free than there are slots ahead of
+  it fired ``a_walkers_free_total_bound`` in ``RandomTrafficTest`` and ``FenceRandomTest``.
+- Port 0 left out of the other slots' queue count while it waits in ``SLOT_WAIT``, with its
+  retry held back while another slot is queued, requests a lookup or is in ``SLOT_LOOKUP``,
+  fired ``a_wait_starts_bound`` in the same two tests. ``FenceDirectedTest`` passed with it.
+- A reversed queue order was caught first by the miss-tracker checker's limit of two lookups
+  per request, in both random tests, so it did not reach the twins.
 
 Activity trace
 --------------
@@ -1005,6 +1027,6 @@ Not yet done
 - Every gate-level run is zero-delay. No SDF is annotated, so timing rests on the flow's
   static timing analysis alone.
 - The response bound is proved in pieces at the ``progress`` sizes, with one and with two
-  walkers. At the build sizes it is checked in simulation only, by the concurrent twins of the bound properties
-  (see Simulation twins, where two of them run in the small build only) and by the
-  interface's end-to-end bound in every top-level test.
+  walkers. At the build sizes it is checked in simulation only, by the concurrent twins of the
+  bound properties (see Simulation twins) and by the interface's end-to-end bound in every
+  top-level test.
