@@ -236,7 +236,7 @@ limit of a measurement, with its reason. No test of the suite fails at this comm
 | item | reason |
 |---|---|
 | small build's layout | `make pnr-small` and `make gates-routed-small` have not finished on this RTL, so this commit is not a release (see Measured results). The last finished layout of the small build ran on earlier RTL and missed hold at the fast corner by 0.07 ps, before the input minimum delay and hold margin of this config. |
-| response bound at build sizes | The `*_bound` and `*_bound_walkers` jobs prove 568 cycles with one walker and 562 with two, at the `progress` sizes, with a memory that answers within 2 cycles and responses taken at once. The count of cycles with no free walker is an argument over proved limits, not a proof. The build sizes and slower subordinates are checked in simulation only, by the concurrent twins of the bound properties. The queued-stage twins count walk starts as the one-walker job does, so no twin follows the two-walker count, and two twins run in the small build only (see Verification, Simulation twins). |
+| response bound at build sizes | The `*_bound` and `*_bound_walkers` jobs prove 568 cycles with one walker and 562 with two, at the `progress` sizes, with a memory that answers within 2 cycles and responses taken at once. The count of cycles with no free walker is an argument over proved limits, not a proof. The build sizes and slower subordinates are checked in simulation only, by the concurrent twins of the bound properties. The queued-stage twins follow the one-walker job in the small build and the two-walker job in the large build, and their free-cycle limit at two walkers (60 cycles) rests on the job's retry-round argument with the grant wait of `a_grant_bound`, not on a proof at the build sizes (see Verification, Simulation twins). |
 | top-level mutants outside CI | The 16 rows caught by a top-level test and the proofs of rows 33 and 34 run with `make mutants-top`, outside CI, because they take most of the mutant time on two cores. All 16 rows ran on RTL equal to this commit's, in one run of 46 minutes on two shared cores. |
 | mutant 34 proved by an sby miter | The requirements name eqy or mcy for equivalence proofs. eqy stopped undecided after 400 s on row 34, so it is proved with SymbiYosys instead, by k-induction on a miter of the port and its mutated copy that asserts equal outputs and equal state apart from the passthrough flag of an empty queue entry. The miter runs with 2 micro-TLB entries, not at the build sizes. Two faults planted in the mutated copy made the miter fail at step 1. |
 | late covers of `progress_reach` | Two of the three covers at step 24 were reached in traces that assert reset again after the first cycle (at step 10, and at steps 9, 10 and 13), which the assumptions of `progress` allow. Only the late response after a three-level walk was reached without a second reset. No cover past step 24 was run. |
