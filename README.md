@@ -192,40 +192,42 @@ the memory returns each R beat 20 cycles after the AR transfer.
 | synthesized netlist from X in Icarus, reset ending with `qreq_n` high: every control output known, then running | known | pass | pass | `gates` |
 | synthesized netlist from X in Icarus, reset ending with `qreq_n` low: every control output known, stopped with ports closed, running after `qreq_n` rises | known, and the Q-Channel states of the interface | pass | pass | `gates` |
 | synthesized netlist under `LatencyTest` | pass | pass, same figures as RTL | pass, same figures as RTL | `gates` |
-| layout: nets not routed | 0 | not finished on this RTL | 0 | `pnr` |
-| layout: router DRC violations | 0 | not finished on this RTL | 0 | `pnr` |
-| layout: worst setup slack, WC and BC, 3.0 ns | 0 or more | not finished on this RTL | +372.3 ps, +747.6 ps | `pnr` |
-| layout: worst hold slack, WC and BC | 0 or more | not finished on this RTL | +74.2 ps, +25.4 ps | `pnr` |
-| layout: ports with separate minimum and maximum delays | all | not finished on this RTL | 831 of 831 | `pnr` |
-| layout: cells without fill, tap and tie cells, and timing repair buffers among them | none | not finished on this RTL | 58,072, 6,060 | `pnr` |
-| layout: core utilization | none | not finished on this RTL | 41.6 % | `pnr` |
+| layout: nets not routed | 0 | 0 | 0 | `pnr` |
+| layout: router DRC violations | 0 | 0 | 0 | `pnr` |
+| layout: worst setup slack, WC and BC, 3.0 ns | 0 or more | +448.4 ps, +797.4 ps | +372.3 ps, +747.6 ps | `pnr` |
+| layout: worst hold slack, WC and BC | 0 or more | +80.5 ps, +8.8 ps | +74.2 ps, +25.4 ps | `pnr` |
+| layout: ports with separate minimum and maximum delays | all | 831 of 831 | 831 of 831 | `pnr` |
+| layout: cells without fill, tap and tie cells, and timing repair buffers among them | none | 33,995, 3,006 | 58,072, 6,060 | `pnr` |
+| layout: core utilization and die | none | 41.5 %, 118.00 x 118.00 um | 41.6 %, 161.75 x 161.75 um | `pnr` |
 | routed netlist from X in Icarus, reset ending with `qreq_n` high and low | known, and the Q-Channel states of the interface | not run | pass, both | `gates-routed` |
 | routed netlist under `LatencyTest` | pass | not run | pass, same figures as RTL | `gates-routed` |
 | `.ci/run` on a clean clone, held to two cores (`taskset -c 0,1`, `JOBS=2`, `MUTANT_JOBS=2`) while the large build's router used the other six | half an hour (aim) | 223 passed, 0 failed, 5,852 s (98 min): test 21 min, coverage 25 min, formal 15 min, mutants 35 min | | `.ci/run` (`make lint elab test coverage formal mutants`) |
+| lint waivers, coverage exclusions and timing exceptions, each with its reason | every one | 3 waivers in `rtl/bg_lint.vlt`, 2 exclusions in `dv/coverage/exclusions.csv` (small build), 1 false path (`qreq_n`, synchronized) in `syn/constraints.sdc`, each with its reason | | `lint`, `coverage`, `pnr` |
+| corner cases of the requirements, each driven by a named test (see Verification, Top-level tests) | pass | pass | pass | `test` |
 | lint (Verilator `-Wall`, slang) and elaboration checks, each build | no warning, latch, loop, undriven or multiply driven net | pass | pass | `lint`, `elab` (in `.ci/run`) |
 
 The worst setup path after synthesis of the small build is the combinational path from
 `fence_valid` to `qactive`. In the large build it runs from `m_axi_rdata` through the walker's
 leaf and the miss tracker's fill into a micro-TLB entry.
 
-Both builds are laid out at their full sizes with `make pnr`, from one config and SDC. The
-large build's layout of this RTL passes every check of the requirements at 3.0 ns: every net
-routed, no router DRC violation, no negative setup or hold slack at WC and BC, and separate
-minimum and maximum delays on all 831 ports. The SDC's input minimum delay is 250 ps, taken
-from the block's own clock tree (the earliest clock arrival at the fast corner after clock tree
-synthesis of the small build, 211 ps, plus a flop's clock-to-output), and hold is repaired
-with a 20 ps margin (`HOLD_SLACK_MARGIN`). With the earlier 100 ps input minimum delay, clock
-tree synthesis of the small build inserted 5,449 hold buffers and about 6,400 of its 37,045
-cells were timing repair buffers. With 250 ps it inserts 1,099 hold buffers in the small build
-and 2,972 in the large one, and the large layout holds 6,060 timing repair buffers among its
-58,072 cells. The large build's detailed routing took 2 hours 6 minutes with six threads and
-a peak of 21.2 GB.
+Both builds are laid out at their full sizes with `make pnr`, from one config and SDC, and
+both layouts of this RTL pass every check of the requirements at 3.0 ns: every net routed, no
+router DRC violation, no negative setup or hold slack at WC and BC, and separate minimum and
+maximum delays on all 831 ports. The SDC's input minimum delay is 250 ps, taken from the
+block's own clock tree (the earliest clock arrival at the fast corner after clock tree
+synthesis of the small build, 211 ps, plus a flop's clock-to-output), and hold is repaired with
+a 20 ps margin (`HOLD_SLACK_MARGIN`). With the earlier 100 ps input minimum delay, clock tree
+synthesis of the small build inserted 5,449 hold buffers and about 6,400 of its 37,045 cells
+were timing repair buffers. With 250 ps it inserts 1,099 hold buffers in the small build and
+2,972 in the large one, and the routed layouts hold 3,006 timing repair buffers among 33,995
+cells (small) and 6,060 among 58,072 (large).
 
-The small build's layout of this RTL did not finish, so this commit is not named a release.
-Its clock tree synthesis and global routing ran (setup slack +493.7 ps at WC after global
-routing, no hold violation after repair), but its detailed routing was stopped twice, once to
-leave the memory to the large build's router and once because it could not finish before this
-commit. The requirements make a passing `make pnr` of both builds part of a release.
+Detailed routing took 1 hour 20 minutes with eight threads and a peak of 13.8 GB for the small
+build, and 2 hours 6 minutes with six threads and a peak of 21.2 GB for the large one. The
+small build's flow ran from synthesis to global routing at an earlier commit with the same
+RTL, config and SDC, and its detailed routing and the stages after it continued from that
+global route. The narrowest figure is the small build's hold slack at BC, +8.8 ps after routing
+against +20 ps planned by the repair margin.
 
 ## Known issues
 
@@ -235,7 +237,6 @@ limit of a measurement, with its reason. No test of the suite fails at this comm
 
 | item | reason |
 |---|---|
-| small build's layout | `make pnr-small` and `make gates-routed-small` have not finished on this RTL, so this commit is not a release (see Measured results). The last finished layout of the small build ran on earlier RTL and missed hold at the fast corner by 0.07 ps, before the input minimum delay and hold margin of this config. |
 | response bound at build sizes | The `*_bound` and `*_bound_walkers` jobs prove 568 cycles with one walker and 562 with two, at the `progress` sizes, with a memory that answers within 2 cycles and responses taken at once. The count of cycles with no free walker is an argument over proved limits, not a proof. The build sizes and slower subordinates are checked in simulation only, by the concurrent twins of the bound properties. The queued-stage twins follow the one-walker job in the small build and the two-walker job in the large build, and their free-cycle limit at two walkers (60 cycles) rests on the job's retry-round argument with the grant wait of `a_grant_bound`, not on a proof at the build sizes (see Verification, Simulation twins). |
 | top-level mutants outside CI | The 16 rows caught by a top-level test and the proofs of rows 33 and 34 run with `make mutants-top`, outside CI, because they take most of the mutant time on two cores. All 16 rows ran on RTL equal to this commit's, in one run of 46 minutes on two shared cores. |
 | mutant 34 proved by an sby miter | The requirements name eqy or mcy for equivalence proofs. eqy stopped undecided after 400 s on row 34, so it is proved with SymbiYosys instead, by k-induction on a miter of the port and its mutated copy that asserts equal outputs and equal state apart from the passthrough flag of an empty queue entry. The miter runs with 2 micro-TLB entries, not at the build sizes. Two faults planted in the mutated copy made the miter fail at step 1. |
