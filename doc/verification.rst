@@ -1012,18 +1012,12 @@ The testbench reads only the top-level ports there and no bound checker is bound
 and lookup counters and the assertions are off.
 
 Both synthesized netlists of the current RTL pass both checks, and ``LatencyTest`` gives the
-RTL's figures on each of them. The routed netlist of the large build passes both checks as
-well, with the RTL's ``LatencyTest`` figures.
+RTL's figures on each of them. The routed netlists of both builds pass both checks as well,
+with the RTL's ``LatencyTest`` figures (``make gates-routed``).
 
 Not yet done
 ------------
 
-- ``make gates-routed`` runs the same two checks on the routed netlist that ``make pnr``
-  leaves. On the current RTL it has run on the large build's layout only, because the small
-  build's layout did not finish. ``make pnr LAYOUT_REDUCED=1`` keeps a reduced layout of the
-  large build (its two walkers and 16-entry walk cache with the small build's micro-TLBs and
-  shared TLB) in a folder of its own, and ``make gates-routed LAYOUT_REDUCED=1`` then checks
-  that netlist at the same sizes.
 - Every gate-level run is zero-delay. No SDF is annotated, so timing rests on the flow's
   static timing analysis alone.
 - The response bound is proved in pieces at the ``progress`` sizes, with one and with two

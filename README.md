@@ -199,8 +199,8 @@ the memory returns each R beat 20 cycles after the AR transfer.
 | layout: ports with separate minimum and maximum delays | all | 831 of 831 | 831 of 831 | `pnr` |
 | layout: cells without fill, tap and tie cells, and timing repair buffers among them | none | 33,995, 3,006 | 58,072, 6,060 | `pnr` |
 | layout: core utilization and die | none | 41.5 %, 118.00 x 118.00 um | 41.6 %, 161.75 x 161.75 um | `pnr` |
-| routed netlist from X in Icarus, reset ending with `qreq_n` high and low | known, and the Q-Channel states of the interface | not run | pass, both | `gates-routed` |
-| routed netlist under `LatencyTest` | pass | not run | pass, same figures as RTL | `gates-routed` |
+| routed netlist from X in Icarus, reset ending with `qreq_n` high and low | known, and the Q-Channel states of the interface | pass, both | pass, both | `gates-routed` |
+| routed netlist under `LatencyTest` | pass | pass, same figures as RTL | pass, same figures as RTL | `gates-routed` |
 | `.ci/run` on a clean clone, held to two cores (`taskset -c 0,1`, `JOBS=2`, `MUTANT_JOBS=2`) while the large build's router used the other six | half an hour (aim) | 223 passed, 0 failed, 5,852 s (98 min): test 21 min, coverage 25 min, formal 15 min, mutants 35 min | | `.ci/run` (`make lint elab test coverage formal mutants`) |
 | lint waivers, coverage exclusions and timing exceptions, each with its reason | every one | 3 waivers in `rtl/bg_lint.vlt`, 2 exclusions in `dv/coverage/exclusions.csv` (small build), 1 false path (`qreq_n`, synchronized) in `syn/constraints.sdc`, each with its reason | | `lint`, `coverage`, `pnr` |
 | corner cases of the requirements, each driven by a named test (see Verification, Top-level tests) | pass | pass | pass | `test` |
