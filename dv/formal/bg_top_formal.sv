@@ -9,7 +9,8 @@ module bg_top_formal
     parameter int unsigned NUM_WALKERS = 1,
     parameter int unsigned MEMORY_LATENCY = 2,
     parameter bit COVER_TAKE = 1'b0,
-    parameter bit COVER_REACH = 1'b0
+    parameter bit COVER_REACH = 1'b0,
+    parameter bit SINGLE_RESET = 1'b0
 ) (
     input logic                                       clk,
     input logic                                       rst_n,
@@ -69,12 +70,15 @@ module bg_top_formal
   logic                                       qactive;
 
   // RESET IN THE FIRST CYCLE
+  // SINGLE_RESET holds rst_n high after the first cycle, so no cover trace reaches a late step
+  // by resetting the block again. The proofs leave it off and allow a reset in any cycle.
   logic                                       initialized_q = 1'b0;
 
   always_ff @(posedge clk) initialized_q <= 1'b1;
 
   always_comb begin
     if (!initialized_q) assume (!rst_n);
+    else if (SINGLE_RESET) assume (rst_n);
   end
 
   // HART SIDE
@@ -329,7 +333,7 @@ module bg_top_formal
   end
 
   // REACHED TRAFFIC
-  // Observers only, so the covers run under exactly the assumptions above. A full walk reads
+  // Observers only, so the covers add no assumption of their own. A full walk reads
   // three PTEs from the satp root, counted at the AR channel. A fill from such a walk is matched
   // to its response by port and physical address.
   if (COVER_REACH) begin : g_reach

@@ -6,7 +6,7 @@ depth 32
 smtbmc yices
 
 [script]
-read_slang -D FORMAL --top bg_top_formal -G COVER_REACH=1 bg_pkg.sv bg_slot_if.sv bg_lookup_if.sv bg_wc_probe_if.sv bg_walk_if.sv bg_install_if.sv bg_inval_if.sv bg_axi_rd_if.sv bg_sync.sv bg_clock_gate_formal.sv bg_rr_arbiter.sv bg_plru_logic.sv bg_utlb.sv bg_port.sv bg_miss_tracker.sv bg_sram_sp.sv bg_stlb.sv bg_walk_cache.sv bg_ptw.sv bg_axi_rd.sv bg_fence.sv bg_qchannel.sv bg_tlb_top.sv bg_miss_tracker_checker.sv bg_miss_tracker_bind.sv bg_walk_cache_checker.sv bg_walk_cache_bind.sv bg_ptw_checker.sv bg_ptw_bind.sv bg_axi_rd_checker.sv bg_axi_rd_bind.sv bg_fence_checker.sv bg_fence_bind.sv bg_top_formal.sv
+read_slang -D FORMAL --top bg_top_formal -G COVER_REACH=1 -G SINGLE_RESET=1 bg_pkg.sv bg_slot_if.sv bg_lookup_if.sv bg_wc_probe_if.sv bg_walk_if.sv bg_install_if.sv bg_inval_if.sv bg_axi_rd_if.sv bg_sync.sv bg_clock_gate_formal.sv bg_rr_arbiter.sv bg_plru_logic.sv bg_utlb.sv bg_port.sv bg_miss_tracker.sv bg_sram_sp.sv bg_stlb.sv bg_walk_cache.sv bg_ptw.sv bg_axi_rd.sv bg_fence.sv bg_qchannel.sv bg_tlb_top.sv bg_miss_tracker_checker.sv bg_miss_tracker_bind.sv bg_walk_cache_checker.sv bg_walk_cache_bind.sv bg_ptw_checker.sv bg_ptw_bind.sv bg_axi_rd_checker.sv bg_axi_rd_bind.sv bg_fence_checker.sv bg_fence_bind.sv bg_top_formal.sv
 prep -top bg_top_formal
 
 [files]
