@@ -399,14 +399,14 @@ The properties fall into four groups:
      - PASS, 105 s, reached at steps 10 and 11
    * - ``progress_reach``
      - ``bg_tlb_top``
-     - as ``progress``
+     - as ``progress``, with reset only in the first cycle
      - covers of a response after a three-level walk on each port and on two ports, a fence
        from each hart that waits for a stale walk, and at or after step 24 a response from a
        walk, a response after a three-level walk and a fence that waited for a stale walk,
        with the ``progress`` assertions checked on the way
      - cover, smtbmc yices
      - 32 cycles
-     - PASS, 3,519 s, all 10 reached: fences at step 12, walk responses at step 15, the
+     - PASS, 6,667 s, all 10 reached: fences at step 12, walk responses at step 15, the
        three late covers at step 24
    * - ``ptw_bound``
      - ``bg_ptw``, ``bg_walk_cache``, ``bg_axi_rd``
@@ -626,15 +626,17 @@ What the proofs leave out:
   The count of cycles with no walker free at two walkers is an argument over proved limits,
   as is the count of walks at one walker. The build sizes and slower subordinates remain
   checked in simulation only (see Simulation twins).
-- ``progress`` is bounded at 32 cycles. ``progress_reach`` shows under the same assumptions
-  that its assertions meet real traffic up to step 24. A response after a three-level walk
-  is reached at step 15 on every port, and ports 1 and 3 get it from one merged walk in one
-  trace. A fence from each hart that was accepted while a PTE read was on the bus completes
-  at step 12, two cycles after that read returned. At step 24 a port gets a response after
-  a three-level walk in a trace with no reset after the first cycle. The traces of the other
-  two late covers assert reset again (at step 10 for the fence, at steps 9, 10 and 13 for a
-  walk's response), which the assumptions allow after the first cycle. Covers beyond step 24
-  were not run. The job took 3,519 s on one core at a load average of 8 to 16 on 8 cores.
+- ``progress`` is bounded at 32 cycles. ``progress_reach`` shows under the ``progress``
+  assumptions, with reset also held off after the first cycle, that its assertions meet real
+  traffic up to step 24. A fence from each hart that was accepted while a PTE read was on the
+  bus completes at step 12, two cycles after that read returned. A response after a
+  three-level walk is reached at step 15 on every port, and ports 2 and 3 get it from one
+  merged walk in one trace. At step 24 a port gets a response from a walk, a port gets a
+  response after a three-level walk, and a fence accepted during a PTE read of a second walk
+  completes. No trace asserts reset after the first cycle. The late covers only ask for the
+  event at or after step 24, so a trace can leave the block idle for its first cycles.
+  Covers beyond step 24 were not run. ``make formal-progress_reach`` took 6,667 s on one core
+  at a load average of 2 to 19 on 8 cores.
 - ``ptw_bound`` leaves out the walk-cache checker assertions, which abc pdr did not settle at
   one walker within 10 minutes. They do not enter the bound, and the ``ptw`` and
   ``walk_cache`` jobs prove them at their own sizes.
