@@ -176,7 +176,7 @@ the memory returns each R beat 20 cycles after the AR transfer.
 | branch coverage of the shipped RTL | 90 % | 100.0 % (351/351) | 100.0 % (355/355) | `coverage` |
 | test-plan cover points hit | all | 69 of 69 | 70 of 70 | `coverage` |
 | formal jobs in CI | every job PASS | 13 of 13 PASS, all unbounded (9 by k-induction, 4 by PDR) | | `formal` |
-| formal jobs outside CI | every job PASS | `progress_two_walkers` PASS (bmc, 26 cycles), `progress_repeat` both covers reached, `progress_reach` all 10 covers reached (steps 12 to 24, two of them through a second reset, 3,519 s), `stlb_walkers` PASS, `stlb_bound_walkers` PASS (PDR, unbounded, 3,986 s), `progress` PASS (bmc, 32 cycles, 1,162 s) | | `formal-extra` |
+| formal jobs outside CI | every job PASS | `progress_two_walkers` PASS (bmc, 26 cycles), `progress_repeat` both covers reached, `progress_reach` all 10 covers reached with no reset after the first cycle (steps 12 to 24, 6,667 s), `stlb_walkers` PASS, `stlb_bound_walkers` PASS (PDR, unbounded, 3,986 s), `progress` PASS (bmc, 32 cycles, 1,162 s) | | `formal-extra` |
 | response bound at the `progress` sizes, from the unit bound proofs | 652 cycles | 568 cycles at one walker, 562 at two | | `formal` and `formal-extra` (`*_bound` and `*_bound_walkers` jobs) |
 | mutants caught by a unit testbench or eqy (14 rows) | each killed, proved equivalent or waived, at most 2 waived in the table | 12 killed, 1 proved equivalent (row 19), 1 waived (row 35, one of the table's two waivers) | | `mutants` |
 | mutants caught by a top-level test (16 rows) | as above | 13 killed (rows 1, 2, 5, 13, 14, 21, 22, 23, 27, 29, 30, 31, 36), 2 proved equivalent (row 33 by eqy, row 34 by sby), 1 waived (row 24, the table's other waiver) | | `mutants-top` |
@@ -240,7 +240,7 @@ limit of a measurement, with its reason. No test of the suite fails at this comm
 | response bound at build sizes | The `*_bound` and `*_bound_walkers` jobs prove 568 cycles with one walker and 562 with two, at the `progress` sizes, with a memory that answers within 2 cycles and responses taken at once. The count of cycles with no free walker is an argument over proved limits, not a proof. The build sizes and slower subordinates are checked in simulation only, by the concurrent twins of the bound properties. The queued-stage twins follow the one-walker job in the small build and the two-walker job in the large build, and their free-cycle limit at two walkers (60 cycles) rests on the job's retry-round argument with the grant wait of `a_grant_bound`, not on a proof at the build sizes (see Verification, Simulation twins). |
 | top-level mutants outside CI | The 16 rows caught by a top-level test and the proofs of rows 33 and 34 run with `make mutants-top`, outside CI, because they take most of the mutant time on two cores. All 16 rows ran on RTL equal to this commit's, in one run of 46 minutes on two shared cores. |
 | mutant 34 proved by an sby miter | The requirements name eqy or mcy for equivalence proofs. eqy stopped undecided after 400 s on row 34, so it is proved with SymbiYosys instead, by k-induction on a miter of the port and its mutated copy that asserts equal outputs and equal state apart from the passthrough flag of an empty queue entry. The miter runs with 2 micro-TLB entries, not at the build sizes. Two faults planted in the mutated copy made the miter fail at step 1. |
-| late covers of `progress_reach` | Two of the three covers at step 24 were reached in traces that assert reset again after the first cycle (at step 10, and at steps 9, 10 and 13), which the assumptions of `progress` allow. Only the late response after a three-level walk was reached without a second reset. No cover past step 24 was run. |
+| late covers of `progress_reach` | The covers at step 24 need their event at or after that step only, so a trace may leave the block idle at first (the late response's only walk starts at step 18). They show events at step 24, not a long run of traffic, and no cover past step 24 was run. |
 | walk latency behind busy walkers | The requirements give 70 cycles from the miss for a three-level walk. A request that finds a free walker or a walk of its own page gets its response within 70 cycles (66 and 67 in `LatencyTest`), but a miss of another page that waits for a busy walker gets its response when that walker is free and has walked, at 134, 181 and 228 cycles in the small build and 114 and 115 in the large build for four pages missed in one cycle. The interface states the 70-cycle figure for requests that find a free walker or an equal walk (see Design review, row T4). |
 | one transfer while the Q-Channel closes | `req_ready` and `fence_ready` are flops, so one request or fence can still be transferred in the first cycle the synchronized QREQn is low. The block then denies, as the interface states. |
 | vaddr fence beside another fence | A fence with `use_vaddr` that runs beside the other hart's ASID-only or vaddr fence shares its scan and can take up to 2 x `STLB_SETS` + 4 cycles, as the interface states. |
