@@ -34,6 +34,12 @@ the block when it is idle. The RTL is SystemVerilog and targets ASAP7 at 333 MHz
  +-----------------------------------------------------+
 ```
 
+## Release 1.0
+
+This commit is release 1.0. Both builds pass `make pnr` and `make gates-routed` on its RTL,
+every target of the requirements is given beside its figure and make target under Measured
+results, and no known issue is a data corruption, a lost or duplicated response or a hang.
+
 ## Features
 
 - Four ports with valid/ready requests and in-order responses, one request per cycle per port
@@ -174,6 +180,7 @@ the memory returns each R beat 20 cycles after the AR transfer.
 | cycles with an SRAM, walker, walk-cache or AR enable high while idle or stopped | 0 | 0 | 0 | `test` (`ActivityTest`) |
 | line coverage of the shipped RTL | 90 % | 99.2 % (836/843) | 99.2 % (843/850) | `coverage` |
 | branch coverage of the shipped RTL | 90 % | 100.0 % (351/351) | 100.0 % (355/355) | `coverage` |
+| line and branch coverage, both builds merged | 90 % | 99.2 % (843/850), 100.0 % (355/355) | | `coverage` |
 | test-plan cover points hit | all | 69 of 69 | 70 of 70 | `coverage` |
 | formal jobs in CI | every job PASS | 13 of 13 PASS, all unbounded (9 by k-induction, 4 by PDR) | | `formal` |
 | formal jobs outside CI | every job PASS | `progress_two_walkers` PASS (bmc, 26 cycles), `progress_repeat` both covers reached, `progress_reach` all 10 covers reached with no reset after the first cycle (steps 12 to 24, 6,667 s), `stlb_walkers` PASS, `stlb_bound_walkers` PASS (PDR, unbounded, 3,986 s), `progress` PASS (bmc, 32 cycles, 1,162 s) | | `formal-extra` |
@@ -181,8 +188,8 @@ the memory returns each R beat 20 cycles after the AR transfer.
 | mutants caught by a unit testbench or eqy (14 rows) | each killed, proved equivalent or waived, at most 2 waived in the table | 12 killed, 1 proved equivalent (row 19), 1 waived (row 35, one of the table's two waivers) | | `mutants` |
 | mutants caught by a top-level test (16 rows) | as above | 13 killed (rows 1, 2, 5, 13, 14, 21, 22, 23, 27, 29, 30, 31, 36), 2 proved equivalent (row 33 by eqy, row 34 by sby), 1 waived (row 24, the table's other waiver) | | `mutants-top` |
 | mutant table: one-line RTL faults | 30, half in control logic | 30 rows, 15 control and 15 data | | `mutants`, `mutants-top` (`dv/mutants/mutants.csv`) |
-| message model (`bg_fence_msg`) | no error, under 5 min | 1,377,288 states, no error, 46 s | | `model` |
-| pipeline model (`bg_stlb_pipe`) | no error, under 5 min | 332,352 states, no error, 143 s | | `model` |
+| message model (`bg_fence_msg`) | no error, under 5 min | 1,377,288 states, no error, 49 s | | `model` |
+| pipeline model (`bg_stlb_pipe`) | no error, under 5 min | 332,352 states, no error, 182 s (beside a CI run) | | `model` |
 | QEMU cross-check | no disagreement | 6,157 accesses, none | | `test` (`dv/qemu`) |
 | Spike cross-check | no disagreement | 7,645 accesses (1,008 on 64 KiB pages and 1,272 on reserved N encodings), none | | `qemu` (`dv/qemu`, 20 passed in 57 s on one core) |
 | further seeds of `RandomTrafficTest` (1001 to 1510) and `FenceRandomTest` (2001 to 2150), each item from its own Verilator seed | no failure | 660 of 660 pass | 660 of 660 pass | `soak` (1,320 items in 34 min on 6 cores) |
@@ -201,7 +208,7 @@ the memory returns each R beat 20 cycles after the AR transfer.
 | layout: core utilization and die | none | 41.5 %, 118.00 x 118.00 um | 41.6 %, 161.75 x 161.75 um | `pnr` |
 | routed netlist from X in Icarus, reset ending with `qreq_n` high and low | known, and the Q-Channel states of the interface | pass, both | pass, both | `gates-routed` |
 | routed netlist under `LatencyTest` | pass | pass, same figures as RTL | pass, same figures as RTL | `gates-routed` |
-| `.ci/run` on a clean clone, held to two cores (`taskset -c 0,1`, `JOBS=2`, `MUTANT_JOBS=2`) while the large build's router used the other six | half an hour (aim) | 223 passed, 0 failed, 5,852 s (98 min): test 21 min, coverage 25 min, formal 15 min, mutants 35 min | | `.ci/run` (`make lint elab test coverage formal mutants`) |
+| `.ci/run` on a clean clone of this code, eight cores, empty HOME (a `make model` run shared the machine for its first 5 minutes) | half an hour (aim) | 243 passed, 0 failed, 2,263 s (38 min): lint, elab and test 9 min, coverage 9 min, formal 15 min, mutants 4.5 min | | `.ci/run` (`make lint elab test coverage formal mutants`) |
 | lint waivers, coverage exclusions and timing exceptions, each with its reason | every one | 3 waivers in `rtl/bg_lint.vlt`, 2 exclusions in `dv/coverage/exclusions.csv` (small build), 1 false path (`qreq_n`, synchronized) in `syn/constraints.sdc`, each with its reason | | `lint`, `coverage`, `pnr` |
 | corner cases of the requirements, each driven by a named test (see Verification, Top-level tests) | pass | pass | pass | `test` |
 | lint (Verilator `-Wall`, slang) and elaboration checks, each build | no warning, latch, loop, undriven or multiply driven net | pass | pass | `lint`, `elab` (in `.ci/run`) |
@@ -250,4 +257,4 @@ limit of a measurement, with its reason. No test of the suite fails at this comm
 | Murphi models | The models leave out global entries, the walk cache, Svnapot, the superpage flags and PTE changes, the message model has one port per hart and one walker, and the join of a waiting request to a new walk is not reached in the pipeline model (see Ordering and replay, What the models leave out). |
 | coverage counters | Verilator 5.052 generates no counter for the case arms of `vpn_mask` in `bg_pkg` and `vpn_part` in `bg_ptw`, so seven lines read zero in every run and count as missed. Toggle, expression and FSM coverage are not measured. |
 | gate-level scope | `make gates` runs the synthesized netlists with zero delay and no SDF. The walk and lookup counters need internal nets, so they are off in gate-level runs. |
-| CI time over the aim | The requirements aim CI at half an hour. The one `.ci/run` of this code took 98 minutes on two cores while a layout routed on the other six, so it misses the aim. The eqy proof of mutant 19 runs beside the mutant runs and sets the length of that stage (33 of its 35 minutes), so it is the first job to move outside CI if the margin must grow. The run was on a commit whose CI code equals this one's apart from a proof job that runs outside CI. It was not timed on the whole machine alone. |
+| CI time over the aim | The requirements aim CI at half an hour. The last `.ci/run` of this code took 38 minutes on eight cores, so it misses the aim by 8 minutes. Formal is the longest stage (15 minutes), and `stlb_bound` ends last in it. The mutant stage fell from 35 minutes on two cores to 4.5 minutes on eight since the eqy proof of row 19 runs on the AXI read port alone. |
