@@ -149,8 +149,7 @@ proofs, the coverage rules and the activity trace are in
 Figures from `make test` (both builds, random initial state, assertions on), `make coverage`,
 `make formal`, `make formal-extra`, `make mutants`, `make mutants-top`, `make model`,
 `make soak`, `make qemu`, `make synth`, `make gates`, `make pnr` and `make gates-routed`, all
-on the RTL of this commit. `make model` and `make soak` ran on an earlier commit with the same RTL and
-models, before the testbench took satp from the port, and were not run again.
+on the RTL of this commit. `make model` and `make soak` ran on this commit's code.
 Latencies are in cycles from the cycle the request or fence is presented with ready high, and
 the memory returns each R beat 20 cycles after the AR transfer.
 
@@ -192,7 +191,7 @@ the memory returns each R beat 20 cycles after the AR transfer.
 | pipeline model (`bg_stlb_pipe`) | no error, under 5 min | 332,352 states, no error, 182 s (beside a CI run) | | `model` |
 | QEMU cross-check | no disagreement | 6,157 accesses, none | | `test` (`dv/qemu`) |
 | Spike cross-check | no disagreement | 7,645 accesses (1,008 on 64 KiB pages and 1,272 on reserved N encodings), none | | `qemu` (`dv/qemu`, 20 passed in 57 s on one core) |
-| further seeds of `RandomTrafficTest` (1001 to 1510) and `FenceRandomTest` (2001 to 2150), each item from its own Verilator seed | no failure | 660 of 660 pass | 660 of 660 pass | `soak` (1,320 items in 34 min on 6 cores) |
+| further seeds of `RandomTrafficTest` (1001 to 1510) and `FenceRandomTest` (2001 to 2150), each item from its own Verilator seed | no failure | 660 of 660 pass | 660 of 660 pass | `soak` (1,320 items in 35 min on 8 cores) |
 | cells after synthesis | none | 34,315 | 57,445 | `synth` |
 | cell area after synthesis (um2) | none | 5,331.8 | 10,105.6 | `synth` |
 | worst setup slack after synthesis, slow corner, 3.0 ns | 0 or more | +897.9 ps | +785.3 ps | `synth` |
@@ -245,7 +244,7 @@ limit of a measurement, with its reason. No test of the suite fails at this comm
 | item | reason |
 |---|---|
 | response bound at build sizes | The `*_bound` and `*_bound_walkers` jobs prove 568 cycles with one walker and 562 with two, at the `progress` sizes, with a memory that answers within 2 cycles and responses taken at once. The count of cycles with no free walker is an argument over proved limits, not a proof. The build sizes and slower subordinates are checked in simulation only, by the concurrent twins of the bound properties. The queued-stage twins follow the one-walker job in the small build and the two-walker job in the large build, and their free-cycle limit at two walkers (60 cycles) rests on the job's retry-round argument with the grant wait of `a_grant_bound`, not on a proof at the build sizes (see Verification, Simulation twins). |
-| top-level mutants outside CI | The 16 rows caught by a top-level test and the proofs of rows 33 and 34 run with `make mutants-top`, outside CI, because they take most of the mutant time on two cores. All 16 rows ran on RTL equal to this commit's, in one run of 46 minutes on two shared cores. |
+| top-level mutants outside CI | The 16 rows caught by a top-level test and the proofs of rows 33 and 34 run with `make mutants-top`, outside CI, because they take most of the mutant time on two cores. All 16 rows ran on shipped RTL equal to this commit's, in one run of 46 minutes on two shared cores, before the two-walker queued-stage twins were added to the bound checker and before the corner-case tests, and were not run again. |
 | mutant 34 proved by an sby miter | The requirements name eqy or mcy for equivalence proofs. eqy stopped undecided after 400 s on row 34, so it is proved with SymbiYosys instead, by k-induction on a miter of the port and its mutated copy that asserts equal outputs and equal state apart from the passthrough flag of an empty queue entry. The miter runs with 2 micro-TLB entries, not at the build sizes. Two faults planted in the mutated copy made the miter fail at step 1. |
 | late covers of `progress_reach` | The covers at step 24 need their event at or after that step only, so a trace may leave the block idle at first (the late response's only walk starts at step 18). They show events at step 24, not a long run of traffic, and no cover past step 24 was run. |
 | walk latency behind busy walkers | The requirements give 70 cycles from the miss for a three-level walk. A request that finds a free walker or a walk of its own page gets its response within 70 cycles (66 and 67 in `LatencyTest`), but a miss of another page that waits for a busy walker gets its response when that walker is free and has walked, at 134, 181 and 228 cycles in the small build and 114 and 115 in the large build for four pages missed in one cycle. The interface states the 70-cycle figure for requests that find a free walker or an equal walk (see Design review, row T4). |
