@@ -10,9 +10,13 @@ from cocotb_tools.runner import get_runner
 ROOT = Path(__file__).resolve().parents[1]
 TOP_DIR = ROOT / "dv" / "top"
 MODEL_DIR = ROOT / "dv" / "model"
+IOMMU_DIR = ROOT / "dv" / "iommu"
+IOMMU_MODEL_DIR = IOMMU_DIR / "model"
 
 # FILE LISTS
 TOP_FILE_LISTS = ["rtl/bg_tlb.f", "rtl/bg_check.f"]
+IOMMU_FILE_LISTS = ["rtl/bg_iommu.f", "rtl/bg_iommu_check.f"]
+IOMMU_TOP = "bg_iommu_top"
 
 UNIT_SOURCES = {
     "stlb": [
@@ -61,7 +65,7 @@ VERILATOR_SEED = 7
 COVERAGE_FILE = "coverage.dat"
 
 # The runner hands its own sys.path to the simulator as PYTHONPATH.
-for path in (TOP_DIR, MODEL_DIR):
+for path in (TOP_DIR, MODEL_DIR, IOMMU_DIR, IOMMU_MODEL_DIR):
     if str(path) not in sys.path:
         sys.path.insert(0, str(path))
 
@@ -206,6 +210,50 @@ def run_top(build, test_module, testcase, seed=None, env=None, verilator_seed=VE
     results = run("bg_tlb_top", build_dir, test_dir, test_module, [testcase],
                   verilator_seed=verilator_seed, extra_env=extra_env)
     check_results(results, f"{folder} ({build} build)", expected=1)
+    return test_dir
+
+
+# IOMMU
+def build_iommu():
+    """Build bg_iommu_top once per run. The checker list joins the build once it exists."""
+    build_dir = build_root() / "iommu"
+    run_id = os.environ.get("BG_RUN_ID",
+                            os.environ.get("PYTEST_XDIST_TESTRUNUID", f"process-{os.getpid()}"))
+    stamp_text = f"{run_id} coverage={int(coverage_mode())}"
+    if "iommu" in _built:
+        return build_dir
+    build_dir.parent.mkdir(parents=True, exist_ok=True)
+    with open(build_dir.parent / "iommu.stamp.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        stamp = build_dir / "built_for"
+        if not stamp.exists() or stamp.read_text() != stamp_text:
+            sources = []
+            options = []
+            for file_list in IOMMU_FILE_LISTS:
+                if not (ROOT / file_list).exists() and file_list != IOMMU_FILE_LISTS[0]:
+                    continue
+                more_sources, more_options = read_file_list(file_list)
+                sources += more_sources
+                options += more_options
+            build_model(IOMMU_TOP, sources, build_dir, {}, options)
+            stamp.write_text(stamp_text)
+    _built.add("iommu")
+    return build_dir
+
+
+def run_iommu(test_module, testcase, seed=None, env=None, verilator_seed=VERILATOR_SEED):
+    """Run one cocotb test on bg_iommu_top and fail unless it ran and passed."""
+    build_dir = build_iommu()
+    folder = testcase if seed is None else f"{testcase}_seed{seed}"
+    test_dir = build_root() / "iommu_runs" / folder
+    extra_env = {"BG_BUILD": "iommu"}
+    if seed is not None:
+        extra_env["BG_SEEDS"] = str(seed)
+    extra_env.update(env or {})
+    (test_dir / "metrics.txt").unlink(missing_ok=True)
+    results = run(IOMMU_TOP, build_dir, test_dir, test_module, [testcase],
+                  verilator_seed=verilator_seed, extra_env=extra_env)
+    check_results(results, f"{folder} (iommu build)", expected=1)
     return test_dir
 
 

@@ -106,10 +106,11 @@ class PageTableRam(AxiRamRead):
     from [low, high]. With out_of_order set, a due beat is held back with probability r_gap
     and due beats of the two IDs leave in random order, but never later than high cycles
     after their AR. With snapshot set, the PTE is read when the AR is taken. Reads of a word
-    in error_words answer SLVERR, and of one in decode_error_words DECERR.
+    in error_words answer SLVERR, and of one in decode_error_words DECERR. The IOMMU's
+    testbench passes its own port prefix and the memory its downstream ports share.
     """
 
-    def __init__(self, dut, clock, reset, seed=0, snapshot=False):
+    def __init__(self, dut, clock, reset, seed=0, snapshot=False, prefix="m_axi", mem=None):
         self.error_words = set()
         self.decode_error_words = set()
         self.low = 20
@@ -122,8 +123,8 @@ class PageTableRam(AxiRamRead):
         self.waiting: List[PendingRead] = []
         self.gaps = 0
         self._reset_time = -1
-        super().__init__(AxiReadBus.from_prefix(dut, "m_axi"), clock, reset,
-                         reset_active_level=False, size=2 ** PADDR_WIDTH)
+        super().__init__(AxiReadBus.from_prefix(dut, prefix), clock, reset,
+                         reset_active_level=False, size=2 ** PADDR_WIDTH, mem=mem)
         cocotb.start_soon(self._answer_reads())
 
     def set_latency(self, low, high=None):
