@@ -1,0 +1,590 @@
+import os
+import random
+from collections import deque
+from dataclasses import dataclass, field
+from typing import Dict, List, Optional, Sequence
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge
+from cocotbext.axi import AxiBus, AxiResp
+from cocotbext.axi.apb import ApbBus, ApbMaster
+from cocotbext.axi.axi_channels import (AxiARSource, AxiAWSource, AxiBSink, AxiRSink,
+                                        AxiWSource)
+from cocotbext.axi.axi_ram import AxiRam
+from cocotbext.axi.sparse_memory import SparseMemory
+from pyuvm import uvm_env
+
+from bg_iommu_model import model as iommu
+from bg_iommu_model.model import FaultRecord, IommuModel
+from bg_iommu_model.scoreboard import DmaScoreboard
+from bg_iommu_model.tables import TableBuilder
+from bg_model.scoreboard import ImageHistory
+from bg_top_tb import PageTableRam
+
+NUM_DEVICES = 2
+DEVICE_NAMES = ("display", "camera")
+PADDR_WIDTH = 56
+DATA_BYTES = 8
+CLOCK_NS = 10
+
+# Physical memory plan of the tests
+TABLE_BASE = 0x8000_0000
+TABLE_SIZE = 0x0040_0000
+
+
+def metric(name: str, value):
+    line = f"METRIC iommu.{name} {value}"
+    print(line, flush=True)
+    with open("metrics.txt", "a") as stream:
+        stream.write(line + "\n")
+
+
+def random_pause(rng: random.Random, probability: float):
+    while True:
+        yield rng.random() < probability
+
+
+# UPSTREAM MASTER
+@dataclass
+class Burst:
+    """One upstream burst as queued by a test; txn is set when its address is accepted."""
+    write: bool
+    fields: dict
+    data: List[int] = field(default_factory=list)
+    strb: List[int] = field(default_factory=list)
+    aw_delay: int = 0
+    w_delay: int = 0
+    txn: Optional[iommu.Transaction] = None
+
+    @property
+    def done(self) -> bool:
+        return self.txn is not None and self.txn.completed is not None
+
+
+class DmaMaster:
+    """Upstream AXI4 master of one device, on cocotbext-axi's channel sources and sinks.
+
+    Unlike cocotbext-axi's AxiMaster it sends each burst exactly as given, including bursts
+    that cross a 4 KiB page, and it can hold a write's AW or W beats back. Several IDs may be
+    outstanding. The environment's monitor, not this class, checks the responses.
+    """
+
+    def __init__(self, dut, prefix: str, clock, reset, seed: int):
+        bus = AxiBus.from_prefix(dut, prefix)
+        self.ar = AxiARSource(bus.read.ar, clock, reset, False)
+        self.aw = AxiAWSource(bus.write.aw, clock, reset, False)
+        self.w = AxiWSource(bus.write.w, clock, reset, False)
+        self.r = AxiRSink(bus.read.r, clock, reset, False)
+        self.b = AxiBSink(bus.write.b, clock, reset, False)
+        self.clock = clock
+        self.rng = random.Random(seed)
+        self.sent = {False: deque(), True: deque()}    # bursts awaiting address acceptance
+        self.writes_aw = deque()
+        self.writes_w = deque()
+        self.busy = 0
+        cocotb.start_soon(self.drain(self.r))
+        cocotb.start_soon(self.drain(self.b))
+        cocotb.start_soon(self.feed_aw())
+        cocotb.start_soon(self.feed_w())
+
+    @staticmethod
+    async def drain(sink):
+        while True:
+            await sink.recv()
+
+    def set_backpressure(self, valid_gap: float = 0.0, ready_low: float = 0.0):
+        for source in (self.ar, self.aw, self.w):
+            source.set_pause_generator(random_pause(self.rng, valid_gap) if valid_gap else None)
+            source.pause = False
+        for sink in (self.r, self.b):
+            sink.set_pause_generator(random_pause(self.rng, ready_low) if ready_low else None)
+            sink.pause = False
+
+    @staticmethod
+    def fields(addr, length, size, ident, burst, lock, cache, prot, qos) -> dict:
+        return {"id": ident, "addr": addr, "len": length, "size": size, "burst": burst,
+                "lock": lock, "cache": cache, "prot": prot, "qos": qos}
+
+    def read(self, addr: int, length: int = 0, size: int = 3, ident: int = 0,
+             burst: int = iommu.BURST_INCR, lock: int = 0, cache: int = 0b0010,
+             prot: int = 0b010, qos: int = 0) -> Burst:
+        """Queue one AR; length is AxLEN."""
+        item = Burst(False, self.fields(addr, length, size, ident, burst, lock, cache, prot,
+                                        qos))
+        beat = self.ar._transaction_obj()
+        beat.arid, beat.araddr, beat.arlen, beat.arsize = ident, addr, length, size
+        beat.arburst, beat.arlock, beat.arcache, beat.arprot, beat.arqos = \
+            burst, lock, cache, prot, qos
+        self.sent[False].append(item)
+        self.ar.send_nowait(beat)
+        return item
+
+    def write(self, addr: int, data: Sequence[int], size: int = 3, ident: int = 0,
+              burst: int = iommu.BURST_INCR, strb: Optional[Sequence[int]] = None,
+              lock: int = 0, cache: int = 0b0010, prot: int = 0b010, qos: int = 0,
+              aw_delay: int = 0, w_delay: int = 0) -> Burst:
+        """Queue one AW with a W beat per data word. The AW leaves aw_delay cycles and the
+        W beats w_delay cycles after the write reaches the head of its own queue, so W can
+        run ahead of AW or be held back while AW and W order stay the same."""
+        item = Burst(True, self.fields(addr, len(data) - 1, size, ident, burst, lock, cache,
+                                       prot, qos),
+                     list(data), list(strb) if strb else [0xFF] * len(data), aw_delay, w_delay)
+        self.busy += 1
+        self.writes_aw.append(item)
+        self.writes_w.append(item)
+        return item
+
+    async def wait_cycles(self, count: int):
+        for _ in range(count):
+            await RisingEdge(self.clock)
+
+    async def feed_aw(self):
+        while True:
+            while not self.writes_aw:
+                await RisingEdge(self.clock)
+            item = self.writes_aw.popleft()
+            await self.wait_cycles(item.aw_delay)
+            fields = item.fields
+            beat = self.aw._transaction_obj()
+            beat.awid, beat.awaddr, beat.awlen, beat.awsize = \
+                fields["id"], fields["addr"], fields["len"], fields["size"]
+            beat.awburst, beat.awlock, beat.awcache, beat.awprot, beat.awqos = \
+                fields["burst"], fields["lock"], fields["cache"], fields["prot"], fields["qos"]
+            self.sent[True].append(item)
+            self.aw.send_nowait(beat)
+
+    async def feed_w(self):
+        while True:
+            while not self.writes_w:
+                await RisingEdge(self.clock)
+            item = self.writes_w.popleft()
+            await self.wait_cycles(item.w_delay)
+            for index, (data, strb) in enumerate(zip(item.data, item.strb)):
+                beat = self.w._transaction_obj()
+                beat.wdata, beat.wstrb, beat.wlast = data, strb, int(index == len(item.data) - 1)
+                await self.w.send(beat)
+            self.busy -= 1
+
+    def accepted(self, write: bool, txn: iommu.Transaction):
+        if self.sent[write]:
+            item = self.sent[write].popleft()
+            item.txn = txn
+            txn.tag = item
+
+    def idle(self) -> bool:
+        return (not self.busy and self.ar.idle() and self.aw.idle() and self.w.idle()
+                and not self.writes_aw)
+
+    def clear(self):
+        self.sent[False].clear()
+        self.sent[True].clear()
+        self.writes_aw.clear()
+        self.writes_w.clear()
+        self.busy = 0
+
+
+# DOWNSTREAM MEMORY
+class DownstreamRam(AxiRam):
+    """AxiRam on one downstream port, with regions that answer SLVERR or DECERR.
+
+    Every downstream port and the PTE port share one SparseMemory, so a DMA access and a
+    walk see the same physical memory.
+    """
+
+    def __init__(self, dut, prefix: str, clock, reset, mem, seed: int):
+        super().__init__(AxiBus.from_prefix(dut, prefix), clock, reset,
+                         reset_active_level=False, mem=mem)
+        self.dut = dut
+        self.prefix = prefix
+        self.rng = random.Random(seed)
+        self.error_regions: List[tuple] = []    # (start, end, AxiResp)
+        self.pending_read_resp = None
+        self.pending_write_resp = None
+        self.read_if._read = self.checked_read
+        self.write_if._write = self.checked_write
+        self.wrap_send(self.read_if.r_channel, "rresp", "pending_read_resp")
+        self.wrap_send(self.write_if.b_channel, "bresp", "pending_write_resp")
+
+    def region_resp(self, address: int):
+        for start, end, resp in self.error_regions:
+            if start <= address < end:
+                return resp
+        return None
+
+    async def checked_read(self, address, length):
+        resp = self.region_resp(address)
+        if resp is not None:
+            self.pending_read_resp = resp
+            raise IOError("error region")
+        return self.read(address % self.size, length)
+
+    async def checked_write(self, address, data):
+        resp = self.region_resp(address)
+        if resp is not None:
+            self.pending_write_resp = resp
+            raise IOError("error region")
+        self.write(address % self.size, data)
+
+    def wrap_send(self, channel, field_name, pending_name):
+        original = channel.send
+
+        async def send(beat):
+            resp = getattr(self, pending_name)
+            if resp is not None:
+                setattr(beat, field_name, int(resp))
+                setattr(self, pending_name, None)
+            await original(beat)
+
+        channel.send = send
+
+    def set_backpressure(self, ready_low: float = 0.0, valid_gap: float = 0.0,
+                         aw_waits_for_w: bool = False):
+        for sink in (self.read_if.ar_channel, self.write_if.aw_channel,
+                     self.write_if.w_channel):
+            sink.set_pause_generator(random_pause(self.rng, ready_low) if ready_low else None)
+            sink.pause = False
+        for source in (self.read_if.r_channel, self.write_if.b_channel):
+            source.set_pause_generator(random_pause(self.rng, valid_gap) if valid_gap else None)
+            source.pause = False
+        if aw_waits_for_w:
+            wvalid = getattr(self.dut, f"{self.prefix}_wvalid")
+
+            def after_wvalid():
+                while True:
+                    yield not int(wvalid.value)
+
+            self.write_if.aw_channel.set_pause_generator(after_wvalid())
+
+    def hold_address(self, write: bool, hold: bool):
+        """Hold AxREADY low on one address channel, or let it go."""
+        sink = self.write_if.aw_channel if write else self.read_if.ar_channel
+        sink.clear_pause_generator()
+        sink.pause = hold
+
+
+# SIGNAL ACCESS
+class Port:
+    def __init__(self, dut, prefix: str):
+        self.dut = dut
+        self.prefix = prefix
+        self.handles: Dict[str, object] = {}
+
+    def __getitem__(self, name: str) -> int:
+        handle = self.handles.get(name)
+        if handle is None:
+            handle = getattr(self.dut, f"{self.prefix}_{name}")
+            self.handles[name] = handle
+        return int(handle.value)
+
+
+ADDRESS_FIELDS = ("id", "addr", "len", "size", "burst", "lock", "cache", "prot", "qos")
+
+
+def address_fields(port: Port, kind: str) -> dict:
+    return {name: port[kind + name] for name in ADDRESS_FIELDS}
+
+
+def address_payload(port: Port, kind: str) -> tuple:
+    return (port[kind + "addr"],) + tuple(port[kind + name] for name in ADDRESS_FIELDS
+                                          if name != "addr")
+
+
+# ENVIRONMENT
+class IommuEnv(uvm_env):
+    """Clock, reset, agents, memories, model and scoreboard of bg_iommu_top.
+
+    Usage from a pyuvm test:
+
+        env = IommuEnv("env", self)                 # in build_phase
+        tables = env.tables                         # TableBuilder at TABLE_BASE
+        context = tables.context(pscid=1)
+        tables.map(1, vaddr, paddr)                 # before start, or write_pte later
+        await env.start(pte_latency=(20, 20))       # loads tables, resets, runs the monitor
+        await env.program_device(0, iommu.MODE_SV39, context)
+        burst = env.masters[0].read(vaddr, length=3, ident=2)
+        env.masters[1].write(vaddr, [1, 2, 3], ident=1)
+        await env.wait_idle(5000)
+        records, overflow = await env.read_fault_queue()
+        await env.command(use_vaddr=True, vaddr=vaddr)
+        env.finish()                                # raises with every error found
+
+    masters[d] drives s{d}_axi, rams[d] answers m{d}_axi, pte_memory answers pte_axi, and
+    all three share memory. apb is cocotbext-axi's ApbMaster; write_register and
+    read_register wrap it. set_backpressure puts random valid gaps and ready-low cycles on
+    every channel. The monitor runs every cycle, feeds the scoreboard and keeps cycle counts
+    in env.cycle; hooks in env.monitors are called as hook(env, cycle) after it.
+    """
+
+    def build_phase(self):
+        self.dut = cocotb.top
+        self.cycle = 0
+        self.in_reset = True
+        self.reset_window = (0, 0)
+        self.reset_ends: List[int] = []
+        self.memory = SparseMemory(2 ** PADDR_WIDTH)
+        self.history = ImageHistory({})
+        self.model = IommuModel(self.history)
+        self.scoreboard = DmaScoreboard(self.model, log=self.logger)
+        self.tables = TableBuilder(TABLE_BASE, TABLE_SIZE)
+        self.monitors = []
+        self.reset_output_errors = 0
+        self.irq_seen: List[int] = []
+        self.pte_reads: List[tuple] = []    # (cycle, ARID, address) of every PTE read
+        self.seed = 0
+
+    # SET-UP
+    async def start(self, pte_latency=(20, 20), seed: int = 0, reset_cycles: int = 5):
+        dut = self.dut
+        self.seed = seed
+        clock, reset = dut.clk, dut.rst_n
+        dut.rst_n.value = 0
+        dut.qreq_n.value = 1
+        dut.clk.value = 0
+        self.masters = [DmaMaster(dut, f"s{d}_axi", clock, reset, seed * 8 + d)
+                        for d in range(NUM_DEVICES)]
+        self.rams = [DownstreamRam(dut, f"m{d}_axi", clock, reset, self.memory, seed * 8 + 2 + d)
+                     for d in range(NUM_DEVICES)]
+        self.pte_memory = PageTableRam(dut, clock, reset, seed=seed * 8 + 4, prefix="pte_axi",
+                                       mem=self.memory)
+        self.pte_memory.set_latency(*pte_latency)
+        self.apb = ApbMaster(ApbBus.from_entity(dut), clock, reset, reset_active_level=False)
+        self.load_tables()
+        self.ports = {name: Port(dut, name) for name in
+                      ("s0_axi", "s1_axi", "m0_axi", "m1_axi", "pte_axi")}
+        Clock(dut.clk, CLOCK_NS, unit="ns").start(start_high=False)
+        self.reset_window = (1, 1 + reset_cycles)
+        cocotb.start_soon(self.monitor())
+        while self.in_reset:
+            await RisingEdge(dut.clk)
+
+    def load_tables(self, words: Optional[Dict[int, int]] = None):
+        """Put page-table words into memory and into the image the model reads."""
+        words = self.tables.words if words is None else words
+        for address, value in words.items():
+            self.memory[address:address + 8] = value.to_bytes(8, "little")
+            self.history.base[address & ~0x7] = value
+
+    def write_pte(self, address: int, value: int):
+        """Change a PTE now."""
+        self.memory[address:address + 8] = value.to_bytes(8, "little")
+        self.history.write(self.cycle, address, value)
+
+    def fill(self, paddr: int, data: bytes):
+        self.memory[paddr:paddr + len(data)] = data
+
+    def peek(self, paddr: int, length: int) -> bytes:
+        return bytes(self.memory[paddr:paddr + length])
+
+    def set_backpressure(self, up_valid_gap=0.0, up_ready_low=0.0, down_ready_low=0.0,
+                         down_valid_gap=0.0, aw_waits_for_w=False):
+        for master in self.masters:
+            master.set_backpressure(up_valid_gap, up_ready_low)
+        for ram in self.rams:
+            ram.set_backpressure(down_ready_low, down_valid_gap, aw_waits_for_w)
+
+    def reset(self, cycles: int) -> int:
+        """Assert rst_n for `cycles` cycles from the next one; returns the first cycle after."""
+        start = self.cycle + 1
+        self.reset_window = (start, start + cycles)
+        return start + cycles
+
+    # REGISTERS
+    async def write_register(self, address: int, value: int):
+        await self.apb.write(address, (value & 0xFFFF_FFFF).to_bytes(4, "little"))
+
+    async def read_register(self, address: int) -> int:
+        response = await self.apb.read(address, 4)
+        return int.from_bytes(bytes(response.data), "little")
+
+    async def program_device(self, device: int, mode: int, context: Optional[int] = None,
+                             priv_s: int = 0, sum_bit: int = 0, high_first: bool = False):
+        """Write a device's context (low word then high word, or the reverse) and mode."""
+        if context is not None:
+            low = iommu.device_register(device, iommu.DEV_CTX_LO)
+            high = iommu.device_register(device, iommu.DEV_CTX_HI)
+            words = [(low, context & 0xFFFF_FFFF), (high, context >> 32)]
+            for address, value in (reversed(words) if high_first else words):
+                await self.write_register(address, value)
+        await self.write_register(iommu.device_register(device, iommu.DEV_MODE),
+                                  iommu.mode_value(mode, priv_s, sum_bit))
+
+    async def command(self, use_vaddr=False, vaddr=0, use_pscid=False, pscid=0,
+                      limit: int = 2000, wait: bool = True) -> Optional[int]:
+        """Start an invalidation command and, with wait, poll until it completes; returns the
+        cycles from the CMD write to the STATUS read that found it idle."""
+        await self.write_register(iommu.REG_CMD_VADDR_LO, vaddr & 0xFFFF_FFFF)
+        await self.write_register(iommu.REG_CMD_VADDR_HI, (vaddr >> 32) & 0x7F)
+        await self.write_register(iommu.REG_CMD_PSCID, pscid)
+        await self.write_register(iommu.REG_CMD, (iommu.CMD_USE_VADDR if use_vaddr else 0) |
+                                  (iommu.CMD_USE_PSCID if use_pscid else 0))
+        written = self.cycle
+        if not wait:
+            return None
+        while self.cycle - written < limit:
+            if not await self.read_register(iommu.REG_STATUS) & iommu.STATUS_CMD_BUSY:
+                return self.cycle - written
+        self.scoreboard.error(f"invalidation command written in cycle {written} still busy "
+                              f"after {limit} cycles")
+        return None
+
+    async def read_fault_queue(self, check: bool = True):
+        """Read and pop every record; returns (records, overflow flag as read first)."""
+        status = await self.read_register(iommu.REG_FQ_STATUS)
+        count = status & 0xF
+        overflow = bool(status & iommu.FQ_OVERFLOW)
+        records = []
+        for _ in range(count):
+            info = await self.read_register(iommu.REG_FQ_HEAD_INFO)
+            low = await self.read_register(iommu.REG_FQ_HEAD_ADDR_LO)
+            high = await self.read_register(iommu.REG_FQ_HEAD_ADDR_HI)
+            records.append(FaultRecord(cause=info & 0xFFF, device=info >> 16 & 1,
+                                       write=info >> 17 & 1, id=info >> 24 & 0xFF,
+                                       addr=(high & 0x7F) << 32 | low))
+            await self.write_register(iommu.REG_FQ_POP, 0)
+        if check:
+            self.scoreboard.check_records(records, overflow)
+        return records, overflow
+
+    # WAITING
+    async def wait_cycles(self, count: int):
+        for _ in range(count):
+            await RisingEdge(self.dut.clk)
+
+    def quiet(self) -> bool:
+        return all(master.idle() for master in self.masters) and \
+            self.scoreboard.outstanding() == 0
+
+    async def wait_idle(self, limit: int) -> bool:
+        """Wait until every queued burst is answered; records an error after `limit` cycles."""
+        for _ in range(limit):
+            if self.scoreboard.flooded():
+                raise AssertionError("stopped after 200 errors, first ones:\n" +
+                                     "\n".join(self.scoreboard.errors[:20]))
+            if self.quiet():
+                await self.wait_cycles(2)
+                return True
+            await RisingEdge(self.dut.clk)
+        if self.quiet():
+            return True
+        self.scoreboard.error(f"traffic not answered after {limit} cycles: "
+                              f"{self.scoreboard.outstanding()} transactions open")
+        return False
+
+    async def wait_for(self, burst: Burst, limit: int = 2000) -> iommu.Transaction:
+        for _ in range(limit):
+            if burst.done:
+                return burst.txn
+            await RisingEdge(self.dut.clk)
+        raise AssertionError(f"burst {burst.fields} not answered after {limit} cycles")
+
+    def finish(self):
+        """Final checks of a test; raises with every error found."""
+        sb = self.scoreboard
+        sb.check_drained()
+        for name, value in sb.summary().items():
+            metric(f"scoreboard_{name}", value)
+        if sb.errors:
+            shown = "\n".join(sb.errors[:20])
+            raise AssertionError(f"{len(sb.errors)} errors, first ones:\n{shown}")
+
+    # MONITOR
+    async def monitor(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            self.cycle += 1
+            cycle = self.cycle
+            if self.reset_window[0] <= cycle < self.reset_window[1]:
+                if not self.in_reset:
+                    for master in self.masters:
+                        master.clear()
+                self.in_reset = True
+                dut.rst_n.value = 0
+            else:
+                if self.in_reset:
+                    self.in_reset = False
+                    self.reset_ends.append(cycle)
+                    self.scoreboard.reset(cycle)
+                dut.rst_n.value = 1
+            await ReadOnly()
+            if self.in_reset:
+                self.check_reset_outputs(cycle)
+                continue
+            self.sample(cycle)
+            for hook in list(self.monitors):
+                hook(self, cycle)
+
+    HANDSHAKE_OUTPUTS = {
+        "s0_axi": ("arready", "awready", "wready", "rvalid", "bvalid"),
+        "s1_axi": ("arready", "awready", "wready", "rvalid", "bvalid"),
+        "m0_axi": ("arvalid", "awvalid", "wvalid", "rready", "bready"),
+        "m1_axi": ("arvalid", "awvalid", "wvalid", "rready", "bready"),
+        "pte_axi": ("arvalid", "rready"),
+    }
+
+    def check_reset_outputs(self, cycle: int):
+        high = [f"{prefix}_{name}" for prefix, names in self.HANDSHAKE_OUTPUTS.items()
+                for name in names if self.ports[prefix][name]]
+        if int(self.dut.pready.value) and int(self.dut.psel.value):
+            high.append("pready")
+        if high and self.reset_output_errors < 5:
+            self.scoreboard.error(f"cycle {cycle}: {high} high with rst_n low")
+        self.reset_output_errors += bool(high)
+
+    def sample(self, cycle: int):
+        sb = self.scoreboard
+        dut = self.dut
+
+        # Registers
+        if int(dut.psel.value) and int(dut.penable.value) and int(dut.pready.value):
+            address = int(dut.paddr.value)
+            if int(dut.pwrite.value):
+                self.model.register_write(cycle, address, int(dut.pwdata.value))
+            elif address == iommu.REG_STATUS and not \
+                    int(dut.prdata.value) & iommu.STATUS_CMD_BUSY:
+                self.model.command_idle(cycle)
+            if int(dut.pslverr.value):
+                sb.error(f"cycle {cycle}: PSLVERR on {address:#x}")
+        if int(dut.irq.value):
+            self.irq_seen.append(cycle)
+        pte = self.ports["pte_axi"]
+        if pte["arvalid"] and pte["arready"]:
+            self.pte_reads.append((cycle, pte["arid"], pte["araddr"]))
+
+        for device in range(NUM_DEVICES):
+            up = self.ports[f"s{device}_axi"]
+            down = self.ports[f"m{device}_axi"]
+            master = self.masters[device]
+
+            # Upstream addresses and W
+            for write, kind in ((False, "ar"), (True, "aw")):
+                if up[kind + "valid"] and up[kind + "ready"]:
+                    txn = sb.up_address(device, write, address_fields(up, kind), cycle)
+                    master.accepted(write, txn)
+            if up["wvalid"] and up["wready"]:
+                sb.up_w(device, up["wdata"], up["wstrb"], up["wlast"], cycle)
+
+            # Downstream
+            for write, kind in ((False, "ar"), (True, "aw")):
+                valid = down[kind + "valid"]
+                ready = down[kind + "ready"] if valid else 0
+                payload = address_payload(down, kind) if valid else None
+                sb.down_address(device, write, valid, ready, payload, cycle)
+            if down["wvalid"] and down["wready"]:
+                sb.down_w(device, down["wdata"], down["wstrb"], down["wlast"], cycle)
+            if down["rvalid"] and down["rready"]:
+                sb.down_r_beat(device, down["rid"], down["rdata"], down["rresp"], down["rlast"],
+                               cycle)
+            if down["bvalid"] and down["bready"]:
+                sb.down_b_beat(device, down["bid"], down["bresp"], cycle)
+
+            # Upstream responses
+            if up["rvalid"] and up["rready"]:
+                sb.up_r(device, up["rid"], up["rdata"], up["rresp"], up["rlast"], cycle)
+            if up["bvalid"] and up["bready"]:
+                sb.up_b(device, up["bid"], up["bresp"], cycle)
+
+
+__all__ = ["IommuEnv", "DmaMaster", "DownstreamRam", "Burst", "metric", "AxiResp",
+           "TABLE_BASE", "TABLE_SIZE", "DEVICE_NAMES"]
