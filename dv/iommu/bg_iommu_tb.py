@@ -348,6 +348,7 @@ class IommuEnv(uvm_env):
         self.pte_memory = PageTableRam(dut, clock, reset, seed=seed * 8 + 4, prefix="pte_axi",
                                        mem=self.memory)
         self.pte_memory.set_latency(*pte_latency)
+        self.model.walk_window = 3 * (pte_latency[1] + 10)
         self.apb = ApbMaster(ApbBus.from_entity(dut), clock, reset, reset_active_level=False)
         self.load_tables()
         self.ports = {name: Port(dut, name) for name in
@@ -469,6 +470,18 @@ class IommuEnv(uvm_env):
             return True
         self.scoreboard.error(f"traffic not answered after {limit} cycles: "
                               f"{self.scoreboard.outstanding()} transactions open")
+        return False
+
+    async def wait_device_idle(self, device: int, limit: int) -> bool:
+        """Wait until one device has nothing queued or open."""
+        sb = self.scoreboard
+        for _ in range(limit):
+            open_count = sum(1 for write in (False, True) for txn in sb.txns[(device, write)]
+                             if txn.completed is None)
+            if self.masters[device].idle() and not open_count:
+                return True
+            await RisingEdge(self.dut.clk)
+        sb.error(f"{DEVICE_NAMES[device]} traffic not answered after {limit} cycles")
         return False
 
     async def wait_for(self, burst: Burst, limit: int = 2000) -> iommu.Transaction:

@@ -236,8 +236,11 @@ class IommuModel:
     settings are those in effect at acceptance. A translation is legal when it is the walk
     of the page-table image as of some cycle T between the end of the last reset and the
     cycle the outcome is seen, and T is not before the write of any invalidation command
-    that covers it and completed before the outcome was seen. Every PTE of one walk is read
-    from the same image, which holds while tests change only leaf PTEs.
+    that covers it and completed before the outcome was seen. An outcome that no TLB may
+    hold (a fault of the PTE encoding or an access fault) comes from a walk, so its image
+    must also be no older than walk_window cycles before acceptance, the longest a walk the
+    transaction could join has been running. Every PTE of one walk is read from the same
+    image, which holds while tests change only leaf PTEs.
     """
 
     def __init__(self, history: ImageHistory):
@@ -248,6 +251,7 @@ class IommuModel:
         self.cmd_vaddr = 0
         self.cmd_pscid = 0
         self.stale_outcomes = 0
+        self.walk_window = 200
 
     # REGISTER WRITES
     def register_write(self, cycle: int, address: int, value: int):
@@ -314,6 +318,10 @@ class IommuModel:
         for index, time in enumerate(times):
             result = sv39.translate(self.history.reader(time), settings.satp, vaddr,
                                     txn.access, priv, settings.sum, 0)
+            replaced = times[index + 1] if index + 1 < len(times) else None
+            if not result.cacheable and replaced is not None and \
+                    replaced <= txn.accept - self.walk_window:
+                continue
             if any(command.covers(result, settings.satp, vaddr) and time < command.written
                    for command in completed):
                 continue

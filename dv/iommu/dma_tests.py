@@ -1,0 +1,997 @@
+import json
+import os
+import random
+import struct
+from pathlib import Path
+from typing import Dict, List, Optional
+
+import cocotb
+import pyuvm
+from pyuvm import uvm_test
+
+from bg_iommu_model import model as iommu
+from bg_iommu_model.model import (BURST_FIXED, BURST_INCR, BURST_WRAP, CAUSE_DISALLOWED,
+                                  CAUSE_TYPE_DISALLOWED, MODE_BARE, MODE_OFF, MODE_RESERVED,
+                                  MODE_SV39)
+from bg_iommu_model.tables import SUPER_RW, USER_RW, USER_RX
+from bg_iommu_tb import IommuEnv, metric
+from bg_model import sv39
+from bg_model.sv39 import PTE_A, PTE_D, PTE_R, PTE_U, PTE_V, PTE_W, PTE_X
+from cocotbext.axi import AxiResp
+
+CASES = json.loads((Path(__file__).resolve().parents[1] / "tests" / "cases" /
+                    "iommu.json").read_text())
+TIMEOUT_MS = 40
+
+FRAME = 1 << 12
+GIGA = 1 << 30
+DISPLAY = 0
+CAMERA = 1
+DISPLAY_PSCID = 1
+CAMERA_PSCID = 2
+DATA_BASE = 0xC000_0000
+PROT_FETCH = 0b110      # instruction, non-secure, unprivileged
+
+
+def pattern(paddr: int) -> int:
+    return (paddr * 0x9E37_79B9_7F4A_7C15 + 0x0123_4567) & (2 ** 64 - 1)
+
+
+def pattern_frame(paddr: int, length: int = FRAME) -> bytes:
+    return b"".join(struct.pack("<Q", pattern(paddr + offset))
+                    for offset in range(0, length, 8))
+
+
+def seeds_to_run(settings) -> List[int]:
+    listed = os.environ.get("BG_SEEDS", "").strip()
+    if not listed:
+        return settings["seeds"]
+    return [int(word) for word in listed.split(",")]
+
+
+class Layout:
+    """Virtual regions and physical frames of a test. Each fresh region has its own VPN[2],
+    so its first access walks all three levels. Regions start at VPN[2] 256, so a device in
+    Bare mode reaches no table or data frame."""
+
+    def __init__(self, env: IommuEnv, rng: random.Random):
+        self.env = env
+        self.rng = rng
+        self.next_region = 256
+        self.next_frame = DATA_BASE
+        self.pages: Dict[tuple, int] = {}      # (pscid, 4 KiB VPN) -> physical frame
+        self.patterned = set()                  # PPNs filled with the read pattern
+
+    def region(self) -> int:
+        vaddr = self.next_region * GIGA
+        self.next_region += 1
+        return vaddr
+
+    def frames(self, count: int, align: int = FRAME) -> int:
+        self.next_frame = (self.next_frame + align - 1) // align * align
+        paddr = self.next_frame
+        self.next_frame += count * FRAME
+        return paddr
+
+    def map_pages(self, pscid: int, vaddr: int, pages: int, flags: int = USER_RW,
+                  scatter: bool = False) -> List[int]:
+        """Map pages at vaddr to fresh frames, in random order when scatter is set."""
+        base = self.frames(pages)
+        order = list(range(pages))
+        if scatter:
+            self.rng.shuffle(order)
+        frames = []
+        for page, slot in enumerate(order):
+            paddr = base + slot * FRAME
+            self.env.tables.map(pscid, vaddr + page * FRAME, paddr, "4k", flags)
+            self.pages[(pscid, (vaddr >> 12) + page)] = paddr
+            frames.append(paddr)
+        return frames
+
+    def map_napot(self, pscid: int, vaddr: int, flags: int = USER_RW) -> int:
+        paddr = self.frames(16, align=1 << 16)
+        self.env.tables.map(pscid, vaddr, paddr, "64k", flags)
+        for page in range(16):
+            self.pages[(pscid, (vaddr >> 12) + page)] = paddr + page * FRAME
+        return paddr
+
+    def fill_pattern(self, paddr: int, length: int = FRAME):
+        self.env.fill(paddr, pattern_frame(paddr, length))
+        self.patterned.update(range(paddr >> 12, (paddr + length) >> 12))
+
+    def paddr(self, pscid: int, vaddr: int) -> Optional[int]:
+        frame = self.pages.get((pscid, vaddr >> 12))
+        return None if frame is None else frame | (vaddr & 0xFFF)
+
+
+class IommuTest(uvm_test):
+    def build_phase(self):
+        self.env = IommuEnv("env", self)
+        self.settings = CASES.get(type(self).__name__, {})
+
+    async def run_phase(self):
+        self.raise_objection()
+        try:
+            await self.body()
+            self.env.finish()
+        finally:
+            self.drop_objection()
+
+    async def body(self):
+        raise NotImplementedError
+
+    def error(self, text: str):
+        self.env.scoreboard.error(text)
+
+    def expect_pattern(self, layout: "Layout"):
+        """Check every passed-through read beat of a full-width INCR burst that lands in a
+        patterned frame. The downstream address itself is checked against the model."""
+        def check(txn, index, data):
+            if txn.size != 3 or txn.burst != BURST_INCR:
+                return None
+            paddr = (txn.downstream_addr & ~0x7) + 8 * index
+            if paddr >> 12 not in layout.patterned:
+                return None
+            if data != pattern(paddr):
+                return f"data {data:#x}, {pattern(paddr):#x} expected from {paddr:#x}"
+            return None
+        self.env.scoreboard.data_check = check
+
+    async def check_fault_queue_empty(self, where: str, overflow_allowed: bool = False):
+        """Read every record and check that each error transaction left one. Where the
+        stimulus may make more than eight, an overflow drops the unread ones and is cleared."""
+        env = self.env
+        records, overflow = await env.read_fault_queue()
+        unread = env.scoreboard.unread_records()
+        if overflow and overflow_allowed:
+            self.overflows = getattr(self, "overflows", 0) + 1
+            for entry in unread:
+                entry.matched = True
+            unread = []
+            await env.write_register(iommu.REG_FQ_STATUS, iommu.FQ_OVERFLOW)
+            env.scoreboard.record_overflow_seen = False
+        if unread:
+            self.error(f"{where}: {len(unread)} error transactions left no record, first "
+                       f"{unread[0].txn.name()} (read {[str(r) for r in records]}, overflow "
+                       f"{overflow})")
+        return records, overflow
+
+
+def latency_report(label: str, values: List[int]):
+    if values:
+        metric(f"{label}_max", max(values))
+        metric(f"{label}_mean", round(sum(values) / len(values), 2))
+    else:
+        metric(f"{label}_max", "none")
+
+
+# STREAMING
+@pyuvm.test(timeout_time=TIMEOUT_MS * 2, timeout_unit="ms")
+class StreamingTest(IommuTest):
+    """The display reads a framebuffer of scattered 4 KiB pages and a 64 KiB Svnapot region
+    while the camera writes its own buffer, with several IDs and backpressure everywhere."""
+
+    async def body(self):
+        settings = self.settings
+        env = self.env
+        rng = random.Random(settings["seed"])
+        layout = Layout(env, rng)
+        tables = env.tables
+        display_context = tables.context(DISPLAY_PSCID)
+        camera_context = tables.context(CAMERA_PSCID)
+
+        frame_va = layout.region()
+        frames = layout.map_pages(DISPLAY_PSCID, frame_va, settings["frame_pages"],
+                                  scatter=True)
+        napot_va = frame_va + (1 << 21)
+        napot_pa = layout.map_napot(DISPLAY_PSCID, napot_va)
+        camera_va = layout.region()
+        camera_frames = layout.map_pages(CAMERA_PSCID, camera_va, settings["camera_pages"],
+                                         scatter=True)
+        await env.start(pte_latency=tuple(settings["pte_latency"]), seed=settings["seed"])
+        for paddr in frames:
+            layout.fill_pattern(paddr)
+        layout.fill_pattern(napot_pa, 1 << 16)
+        self.expect_pattern(layout)
+        await env.program_device(DISPLAY, MODE_SV39, display_context)
+        await env.program_device(CAMERA, MODE_SV39, camera_context)
+        env.set_backpressure(**settings["backpressure"])
+
+        beats = settings["burst_beats"]
+        per_page = settings["bursts_per_page"]
+        ids = settings["ids"]
+        stride = FRAME // per_page
+        start = env.cycle
+        display_bytes = camera_bytes = 0
+        display_pages = [frame_va + page * FRAME for page in range(len(frames))] + \
+            [napot_va + page * FRAME for page in range(16)]
+        for number, page in enumerate(display_pages):
+            for burst in range(per_page):
+                env.masters[DISPLAY].read(page + burst * stride, beats - 1,
+                                          ident=ids[(number * per_page + burst) % len(ids)])
+                display_bytes += beats * 8
+        written = {}
+        for number in range(len(camera_frames)):
+            page = camera_va + number * FRAME
+            for burst in range(per_page):
+                vaddr = page + burst * stride
+                data = [rng.getrandbits(64) for _ in range(beats)]
+                written[vaddr] = data
+                env.masters[CAMERA].write(vaddr, data,
+                                          ident=ids[(number * per_page + burst) % len(ids)])
+                camera_bytes += beats * 8
+        await env.wait_idle(settings["limit"])
+        cycles = env.cycle - start
+
+        for vaddr, data in written.items():
+            paddr = layout.paddr(CAMERA_PSCID, vaddr)
+            seen = env.peek(paddr, len(data) * 8)
+            if seen != b"".join(struct.pack("<Q", word) for word in data):
+                self.error(f"camera write to {vaddr:#x} not found at {paddr:#x}")
+        await self.check_fault_queue_empty("streaming")
+        sb = env.scoreboard
+        if sb.summary()["errors"]:
+            self.error(f"{sb.summary()['errors']} error responses in streaming traffic")
+        metric("streaming_cycles", cycles)
+        metric("streaming_display_bytes_per_cycle", round(display_bytes / cycles, 3))
+        metric("streaming_camera_bytes_per_cycle", round(camera_bytes / cycles, 3))
+        metric("streaming_pte_reads", len(env.pte_reads))
+        for device in (DISPLAY, CAMERA):
+            for write in (False, True):
+                values = [latency for _, latency in sb.latencies((device, write))]
+                if values:
+                    latency_report(f"streaming_latency_{('display', 'camera')[device]}_"
+                                   f"{'aw' if write else 'ar'}", values)
+
+
+# LATENCY
+CHANNEL_LABELS = {(DISPLAY, False): "display_ar", (DISPLAY, True): "display_aw",
+                  (CAMERA, False): "camera_ar", (CAMERA, True): "camera_aw"}
+
+
+def issue(env: IommuEnv, device: int, write: bool, vaddr: int, length: int = 0,
+          ident: int = 0, **options):
+    master = env.masters[device]
+    if write:
+        return master.write(vaddr, [pattern(vaddr + 8 * beat) for beat in range(length + 1)],
+                            ident=ident, **options)
+    return master.read(vaddr, length, ident=ident, **options)
+
+
+class DeviceSetup(IommuTest):
+    """Both devices in Sv39 under their own PSCID, with fresh regions handed out by a
+    Layout."""
+
+    async def setup(self, seed: int, pte_latency=(20, 20)):
+        env = self.env
+        self.rng = random.Random(seed)
+        self.layout = Layout(env, self.rng)
+        self.contexts = [env.tables.context(DISPLAY_PSCID), env.tables.context(CAMERA_PSCID)]
+        self.pscids = [DISPLAY_PSCID, CAMERA_PSCID]
+        await env.start(pte_latency=pte_latency, seed=seed)
+
+    async def enable(self):
+        for device in (DISPLAY, CAMERA):
+            await self.env.program_device(device, MODE_SV39, self.contexts[device])
+
+    def fresh_page(self, device: int, pages: int = 1, flags: int = USER_RW) -> int:
+        """A page in a region no walk has touched; the PTEs are written now, which is safe
+        because no walk has read them yet."""
+        vaddr = self.layout.region()
+        before = set(self.env.tables.words)
+        self.layout.map_pages(self.pscids[device], vaddr, pages, flags)
+        words = {address: value for address, value in self.env.tables.words.items()
+                 if address not in before}
+        for address, value in words.items():
+            self.env.write_pte(address, value)
+        return vaddr
+
+    async def measure(self, device, write, vaddr, hold=False, hold_cycles=8, length=0):
+        """Latency from the upstream handshake to the first downstream AxVALID."""
+        env = self.env
+        if hold:
+            env.rams[device].hold_address(write, True)
+        burst = issue(env, device, write, vaddr, length)
+        if hold:
+            for _ in range(2000):
+                if burst.txn is not None and burst.txn.presented is not None:
+                    break
+                await env.wait_cycles(1)
+            await env.wait_cycles(hold_cycles)
+            env.rams[device].hold_address(write, False)
+        txn = await env.wait_for(burst)
+        if txn.presented is None:
+            self.error(f"{txn.name()}: not issued downstream")
+            return None
+        return txn.presented - txn.accept
+
+
+@pyuvm.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+class LatencyTest(DeviceSetup):
+    """Micro-TLB hit, shared-TLB hit and three-level walk per channel at a 20-cycle PTE
+    memory, with and without downstream backpressure, and one address per cycle on hits."""
+
+    async def body(self):
+        settings = self.settings
+        env = self.env
+        await self.setup(settings["seed"], (settings["memory_latency"],) * 2)
+        await self.enable()
+        limits = {"walk": settings["walk_bound"], "utlb_hit": settings["utlb_hit"],
+                  "stlb_hit": settings["stlb_hit"]}
+        hit_pages = {}
+
+        for hold in (False, True):
+            suffix = "_held" if hold else ""
+            for (device, write), label in CHANNEL_LABELS.items():
+                page = self.fresh_page(device)
+                walk = await self.measure(device, write, page, hold)
+                utlb = await self.measure(device, write, page + 0x40, hold)
+
+                # The other channel of the device walks a page, so this one finds it only in
+                # the shared TLB.
+                shared = self.fresh_page(device)
+                await self.measure(device, not write, shared)
+                stlb = await self.measure(device, write, shared + 0x80, hold)
+                hit_pages[(device, write)] = page
+
+                for name, value in (("walk", walk), ("utlb_hit", utlb), ("stlb_hit", stlb)):
+                    metric(f"latency_{label}_{name}{suffix}", value)
+                    if value is None or value > limits[name]:
+                        self.error(f"{label}: {name}{suffix} latency {value}, target "
+                                   f"{limits[name]}")
+
+        # One address per cycle while hitting
+        burst_count = settings["burst"]
+        for (device, write), label in CHANNEL_LABELS.items():
+            sb = env.scoreboard
+            before = len(sb.txns[(device, write)])
+            for index in range(burst_count):
+                issue(env, device, write, hit_pages[(device, write)] + 8 * (index % 64))
+            await env.wait_idle(20 * burst_count + 200)
+            txns = sb.txns[(device, write)][before:]
+            accepts = [txn.accept for txn in txns]
+            shown = [txn.presented for txn in txns if txn.presented is not None]
+            accept_gap = max(b - a for a, b in zip(accepts, accepts[1:]))
+            issue_gap = max(b - a for a, b in zip(shown, shown[1:])) if len(shown) > 1 else None
+            metric(f"latency_{label}_hit_accept_gap_max", accept_gap)
+            metric(f"latency_{label}_hit_issue_gap_max", issue_gap)
+            if accept_gap != 1 or issue_gap != 1:
+                self.error(f"{label}: hits not taken one per cycle, largest gaps: accept "
+                           f"{accept_gap}, downstream issue {issue_gap}")
+
+        # R, W and B with every ready high
+        for kind in ("r", "w", "b"):
+            delays = [delay for _, delay in env.scoreboard.delays[kind]]
+            metric(f"latency_{kind}_added_max", max(delays) if delays else "none")
+            if not delays or max(delays) > 1:
+                self.error(f"{kind.upper()} beats delayed by up to "
+                           f"{max(delays) if delays else 'none'} cycles, at most 1 allowed")
+        await self.check_fault_queue_empty("latency")
+
+
+# MISSES TOGETHER
+@pyuvm.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+class MissTogetherTest(DeviceSetup):
+    """Three-level walks started in one cycle on several channels: a device's channels share
+    its walker, and the two devices never wait for each other."""
+
+    async def body(self):
+        settings = self.settings
+        env = self.env
+        await self.setup(settings["seed"], (settings["memory_latency"],) * 2)
+        await self.enable()
+        cases = {
+            "display_ar_camera_both": [(DISPLAY, False), (CAMERA, False), (CAMERA, True)],
+            "display_both": [(DISPLAY, False), (DISPLAY, True)],
+            "camera_both": [(CAMERA, False), (CAMERA, True)],
+            "all_four": list(CHANNEL_LABELS),
+        }
+        first_bound = settings["walk_bound"]
+        second_bound = settings["second_walk_bound"]
+        for case, channels in cases.items():
+            pages = {channel: self.fresh_page(channel[0]) for channel in channels}
+            bursts = {channel: issue(env, channel[0], channel[1], pages[channel])
+                      for channel in channels}
+            await env.wait_idle(2000)
+            txns = {channel: burst.txn for channel, burst in bursts.items()}
+            accepts = {txn.accept for txn in txns.values() if txn is not None}
+            if len(accepts) != 1:
+                self.error(f"{case}: addresses accepted in cycles {sorted(accepts)}, one cycle "
+                           f"intended")
+            for device in (DISPLAY, CAMERA):
+                own = sorted((txn.presented - txn.accept, channel)
+                             for channel, txn in txns.items()
+                             if channel[0] == device and txn is not None and
+                             txn.presented is not None)
+                if not own and any(channel[0] == device for channel in channels):
+                    self.error(f"{case}: device {device} issued nothing")
+                for rank, (latency, channel) in enumerate(own):
+                    bound = first_bound if rank == 0 else second_bound
+                    metric(f"miss_together_{case}_{CHANNEL_LABELS[channel]}", latency)
+                    if latency > bound:
+                        self.error(f"{case}: {CHANNEL_LABELS[channel]} walk latency {latency}, "
+                                   f"target {bound} ({'first' if rank == 0 else 'second'} "
+                                   f"miss of its device)")
+        await self.check_fault_queue_empty("misses together")
+
+
+# WRITE ORDER
+@pyuvm.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+class WriteOrderTest(DeviceSetup):
+    """W before AW, AW before W, W held back upstream, an error AW among translated ones,
+    and a downstream subordinate that waits for WVALID before AWREADY."""
+
+    async def body(self):
+        settings = self.settings
+        env = self.env
+        await self.setup(settings["seed"], tuple(settings["pte_latency"]))
+        await self.enable()
+        rng = self.rng
+        expected = {}      # physical address -> data word
+        delay = settings["delay"]
+        phases = [
+            ("w_before_aw", {"aw_delay": delay}, False),
+            ("aw_before_w", {"w_delay": delay}, False),
+            ("w_held_back", None, False),
+            ("aw_waits_for_w", {}, True),
+        ]
+        for phase, options, aw_waits in phases:
+            env.set_backpressure(down_ready_low=settings["down_ready_low"],
+                                 aw_waits_for_w=aw_waits)
+            start = env.cycle
+            for device in (DISPLAY, CAMERA):
+                hot = self.fresh_page(device, pages=2)
+                await self.measure(device, True, hot)
+                pages = [hot, hot + FRAME, self.fresh_page(device)]
+                for index in range(settings["writes"]):
+                    page = pages[index % len(pages)]
+                    vaddr = page + 128 * (index // len(pages))
+                    length = rng.choice((0, 3, 7, 15))
+                    data = [rng.getrandbits(64) for _ in range(length + 1)]
+                    if options is None:
+                        extra = {"w_delay": delay * 3} if index == 2 else {}
+                    else:
+                        extra = dict(options)
+                    if index == settings["writes"] // 2:
+                        # A burst that crosses its page takes the error path between the others
+                        env.masters[device].write(page + FRAME - 16, data[:4] + [0] * 4,
+                                                  ident=index % 4, **extra)
+                    env.masters[device].write(vaddr, data, ident=index % 4, **extra)
+                    paddr = self.layout.paddr(self.pscids[device], vaddr)
+                    for beat, word in enumerate(data):
+                        expected[paddr + 8 * beat] = word
+            await env.wait_idle(settings["limit"])
+            metric(f"write_order_{phase}_cycles", env.cycle - start)
+        env.set_backpressure()
+
+        wrong = [paddr for paddr, word in expected.items()
+                 if env.peek(paddr, 8) != struct.pack("<Q", word)]
+        metric("write_order_words_checked", len(expected))
+        if wrong:
+            self.error(f"{len(wrong)} written words not found at their physical address, first "
+                       f"{wrong[0]:#x}")
+        records, _ = await self.check_fault_queue_empty("write order")
+        causes = {record.cause for record in records}
+        if causes != {CAUSE_TYPE_DISALLOWED}:
+            self.error(f"write order: fault causes {causes}, only 260 expected")
+
+
+# FAULTS
+@pyuvm.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+class FaultTest(DeviceSetup):
+    """Every fault cause, error responses among other IDs and the same ID, downstream
+    SLVERR and DECERR passed through, and the fault queue's overflow and clear."""
+
+    def page(self, device: int, flags: int) -> int:
+        return self.fresh_page(device, flags=flags)
+
+    async def expect_records(self, where: str, causes: List[int]):
+        records, overflow = await self.check_fault_queue_empty(where)
+        seen = [record.cause for record in records]
+        metric(f"fault_{where}_causes", ",".join(str(cause) for cause in seen) or "none")
+        if sorted(seen) != sorted(causes):
+            self.error(f"{where}: fault causes {seen}, expected {causes}")
+        if overflow:
+            self.error(f"{where}: overflow set with {len(records)} records")
+
+    async def body(self):
+        settings = self.settings
+        env = self.env
+        await self.setup(settings["seed"], tuple(settings["pte_latency"]))
+        rng = self.rng
+        user_ro = PTE_V | PTE_R | PTE_U | PTE_A | PTE_D
+        user_xo = PTE_V | PTE_X | PTE_U | PTE_A
+        await env.write_register(iommu.REG_IRQ_ENABLE, iommu.IRQ_FQ_NOT_EMPTY)
+
+        # Modes Off and reserved
+        await env.program_device(DISPLAY, MODE_SV39, self.contexts[DISPLAY])
+        env.masters[CAMERA].read(0x1000, 3, ident=5)
+        env.masters[CAMERA].write(0x2000, [1, 2], ident=6)
+        await env.wait_idle(500)
+        await env.program_device(CAMERA, MODE_RESERVED, self.contexts[CAMERA])
+        env.masters[CAMERA].read(0x3000, 0, ident=7)
+        env.masters[CAMERA].write(0x4000, [3], ident=8)
+        await env.wait_idle(500)
+        irq = int(env.dut.irq.value)
+        await self.expect_records("mode_off", [CAUSE_DISALLOWED] * 4)
+        await env.wait_cycles(3)
+        metric("fault_irq_with_records", irq)
+        metric("fault_irq_after_pops", int(env.dut.irq.value))
+        if not irq or int(env.dut.irq.value):
+            self.error(f"irq {irq} with records queued and {int(env.dut.irq.value)} after "
+                       f"they were popped, FQ_NOT_EMPTY enabled")
+        info = await env.read_register(iommu.REG_FQ_HEAD_INFO)
+        if info:
+            self.error(f"FQ_HEAD_INFO {info:#x} with the queue empty")
+        await env.program_device(CAMERA, MODE_SV39, self.contexts[CAMERA])
+
+        # Bursts that cross a page, and ones that only reach its end
+        for device in (DISPLAY, CAMERA):
+            page = self.page(device, USER_RW)
+            for write in (False, True):
+                issue(env, device, write, page + FRAME - 64, 15)           # crosses
+                issue(env, device, write, page + FRAME - 128, 15)          # ends at the edge
+                issue(env, device, write, page + FRAME - 8, 7, size=1)     # 2-byte beats cross
+                issue(env, device, write, page + FRAME - 8, 3, burst=BURST_FIXED)
+        await env.wait_idle(2000)
+        await self.expect_records("crossing", [CAUSE_TYPE_DISALLOWED] * 8)
+
+        # Page faults for each access type
+        expected = []
+        for device in (DISPLAY, CAMERA):
+            rw = self.page(device, USER_RW)
+            ro = self.page(device, user_ro)
+            xo = self.page(device, user_xo)
+            rx = self.page(device, USER_RX)
+            a_clear = self.page(device, USER_RW & ~PTE_A)
+            d_clear = self.page(device, USER_RW & ~PTE_D)
+            supervisor = self.page(device, SUPER_RW)
+            unmapped = self.layout.region()
+            cases = [
+                (False, rw, 0b010, None), (False, rw, PROT_FETCH, 12),
+                (False, rx, PROT_FETCH, None), (False, xo, PROT_FETCH, None),
+                (False, xo, 0b010, 13), (True, ro, 0b010, 15), (False, ro, 0b010, None),
+                (False, a_clear, 0b010, 13), (True, a_clear, 0b010, 15),
+                (False, a_clear, PROT_FETCH, 12),
+                (False, d_clear, 0b010, None), (True, d_clear, 0b010, 15),
+                (False, supervisor, 0b010, 13), (True, supervisor, 0b010, 15),
+                (False, unmapped, 0b010, 13), (True, unmapped, 0b010, 15),
+                (False, unmapped, PROT_FETCH, 12),
+            ]
+            for write, vaddr, prot, cause in cases:
+                issue(env, device, write, vaddr + 8 * rng.randrange(32), rng.randrange(4),
+                      ident=rng.randrange(16), prot=prot)
+                if cause is not None:
+                    expected.append(cause)
+        await env.wait_idle(4000)
+        await self.expect_records("page", expected)
+
+        # Access faults from an error on a PTE read, at each level
+        expected = []
+        for device in (DISPLAY, CAMERA):
+            for level in (2, 1, 0):
+                for write, prot, cause in ((False, 0b010, 5), (True, 0b010, 7),
+                                           (False, PROT_FETCH, 1)):
+                    vaddr = self.page(device, USER_RX | PTE_W)
+                    address = env.tables.pte_address(self.pscids[device], vaddr, level, False)
+                    env.pte_memory.error_words.add(address)
+                    issue(env, device, write, vaddr, 1, ident=3, prot=prot)
+                    expected.append(cause)
+        await env.wait_idle(6000)
+        await self.expect_records("access", expected)
+
+        # Errors among other IDs and the same ID, and between downstream bursts
+        env.set_backpressure(down_valid_gap=0.3, down_ready_low=0.2, up_ready_low=0.2)
+        expected = []
+        for device in (DISPLAY, CAMERA):
+            good = self.fresh_page(device, pages=4)
+            bad = self.layout.region()
+            self.layout.fill_pattern(self.layout.paddr(self.pscids[device], good), 4 * FRAME)
+            for index in range(settings["mixed_bursts"]):
+                write = bool(index % 2) and device == CAMERA
+                if index % 3 == 2:
+                    issue(env, device, write, bad + 64 * index, rng.randrange(8),
+                          ident=rng.choice((1, 2)))
+                    expected.append(15 if write else 13)
+                else:
+                    issue(env, device, write, good + 128 * index, 15, ident=rng.choice((1, 2, 3)))
+        self.expect_pattern(self.layout)
+        await env.wait_idle(settings["limit"])
+        env.set_backpressure()
+        await self.expect_records("mixed_ids", expected)
+
+        # Downstream SLVERR and DECERR pass through with no record
+        for device in (DISPLAY, CAMERA):
+            vaddr = self.fresh_page(device, pages=2)
+            for page, resp in ((0, AxiResp.SLVERR), (1, AxiResp.DECERR)):
+                paddr = self.layout.paddr(self.pscids[device], vaddr + page * FRAME)
+                env.rams[device].error_regions.append((paddr, paddr + FRAME, resp))
+                for write in (False, True):
+                    issue(env, device, write, vaddr + page * FRAME, 3, ident=4)
+        await env.wait_idle(2000)
+        passed = [txn.resp for txn in env.scoreboard.all_txns[-8:]]
+        metric("fault_downstream_resps", ",".join(str(resp) for resp in passed))
+        if sorted(passed) != [AxiResp.SLVERR] * 4 + [AxiResp.DECERR] * 4:
+            self.error(f"downstream error responses gave {passed} upstream, four SLVERR and "
+                       f"four DECERR expected")
+        await self.expect_records("downstream_error", [])
+
+        # Fault queue past full, overflow and its clear
+        await env.write_register(iommu.REG_IRQ_ENABLE,
+                                 iommu.IRQ_FQ_NOT_EMPTY | iommu.IRQ_FQ_OVERFLOW)
+        key = (DISPLAY, False)
+        before = len(env.scoreboard.expected_records[key])
+        unmapped = self.layout.region()
+        for index in range(settings["overflow_faults"]):
+            burst = issue(env, DISPLAY, False, unmapped + 8 * index, 0, ident=index % 16)
+            await env.wait_for(burst)
+        made = [env.model.record(entry.txn, min(entry.causes))
+                for entry in env.scoreboard.expected_records[key][before:]]
+        status = await env.read_register(iommu.REG_FQ_STATUS)
+        irq_status = await env.read_register(iommu.REG_IRQ_STATUS)
+        records, overflow = await env.read_fault_queue(check=False)
+        for entry in env.scoreboard.expected_records[key][before:]:
+            entry.matched = True
+        metric("fault_overflow_count", status & 0xF)
+        metric("fault_overflow_flag", int(overflow))
+        if status & 0xF != 8 or not overflow or not irq_status & iommu.IRQ_FQ_OVERFLOW:
+            self.error(f"after {len(made)} faults: FQ_STATUS {status:#x}, IRQ_STATUS "
+                       f"{irq_status:#x}, count 8 and overflow expected")
+        if records != made[:8]:
+            self.error(f"queue kept {[str(r) for r in records]}, expected the first eight "
+                       f"{[str(r) for r in made[:8]]}")
+        await env.wait_cycles(2)
+        if not int(env.dut.irq.value):
+            self.error("irq low with the overflow flag set and enabled")
+        await env.write_register(iommu.REG_FQ_STATUS, iommu.FQ_OVERFLOW)
+        await env.wait_cycles(2)
+        status = await env.read_register(iommu.REG_FQ_STATUS)
+        irq_status = await env.read_register(iommu.REG_IRQ_STATUS)
+        if status & iommu.FQ_OVERFLOW or irq_status & iommu.IRQ_FQ_OVERFLOW or \
+                int(env.dut.irq.value):
+            self.error(f"after the overflow clear: FQ_STATUS {status:#x}, IRQ_STATUS "
+                       f"{irq_status:#x}, irq {int(env.dut.irq.value)}")
+        burst = issue(env, DISPLAY, True, unmapped, 0, ident=9)
+        await env.wait_for(burst)
+        await self.expect_records("after_overflow", [15])
+
+
+# CONTEXT CHANGES
+class Background:
+    """Reads of a device over a set of pages, a few queued at a time, until stopped."""
+
+    def __init__(self, env: IommuEnv, device: int, pages: List[int], rng: random.Random,
+                 depth: int = 3):
+        self.env = env
+        self.device = device
+        self.pages = pages
+        self.rng = rng
+        self.depth = depth
+        self.running = True
+        self.sent = 0
+        self.task = cocotb.start_soon(self.run())
+
+    async def run(self):
+        master = self.env.masters[self.device]
+        while self.running:
+            if len(master.sent[False]) < self.depth:
+                page = self.rng.choice(self.pages)
+                master.read(page + 64 * self.rng.randrange(63), self.rng.randrange(8),
+                            ident=self.rng.randrange(4))
+                self.sent += 1
+            await self.env.wait_cycles(1)
+
+    def stop(self):
+        self.running = False
+
+
+@pyuvm.test(timeout_time=TIMEOUT_MS * 2, timeout_unit="ms")
+class ContextChangeTest(DeviceSetup):
+    """Context writes in both word orders with misses between them, and mode changes, under
+    DMA traffic. The model applies the low word through the shadow register, so a result
+    from half of an old and half of a new context fails the address check."""
+
+    def map_both(self, vaddr: int, pages: int):
+        for pscid in (DISPLAY_PSCID, self.pscid_y):
+            for paddr in self.layout.map_pages(pscid, vaddr, pages):
+                self.layout.fill_pattern(paddr)
+
+    def spare(self) -> int:
+        """A region mapped in both address spaces, written to memory now and never read."""
+        vaddr = self.layout.region()
+        before = set(self.env.tables.words)
+        self.map_both(vaddr, 2)
+        for address, value in self.env.tables.words.items():
+            if address not in before:
+                self.env.write_pte(address, value)
+        return vaddr
+
+    async def misses(self, count: int = 2):
+        env = self.env
+        bursts = []
+        for _ in range(count):
+            region = self.spare()
+            bursts += [issue(env, DISPLAY, False, region + page * FRAME + 64, 3, ident=5)
+                       for page in (0, 1)]
+        for burst in bursts:
+            await env.wait_for(burst)
+
+    async def write_word(self, high: bool, context: int):
+        offset = iommu.DEV_CTX_HI if high else iommu.DEV_CTX_LO
+        value = context >> 32 if high else context & 0xFFFF_FFFF
+        await self.env.write_register(iommu.device_register(DISPLAY, offset), value)
+
+    async def camera_mode(self, step: int):
+        """Bare, Sv39 and a short Off period with two reads in it, so the queue never fills."""
+        env = self.env
+        mode = (MODE_BARE, MODE_SV39, MODE_OFF)[step % 3]
+        if mode != MODE_OFF:
+            await env.program_device(CAMERA, mode)
+            return
+        depth, self.camera.depth = self.camera.depth, 0
+        await env.wait_device_idle(CAMERA, self.settings["limit"])
+        await env.program_device(CAMERA, MODE_OFF)
+        bursts = [env.masters[CAMERA].read(self.camera.pages[0], 1, ident=index)
+                  for index in range(2)]
+        for burst in bursts:
+            await env.wait_for(burst)
+        await env.program_device(CAMERA, MODE_SV39)
+        self.camera.depth = depth
+
+    async def body(self):
+        settings = self.settings
+        env = self.env
+        tables = env.tables
+        self.pscid_y = settings["pscid_y"]
+        pscid_z = settings["pscid_z"]
+        await self.setup(settings["seed"], tuple(settings["pte_latency"]))
+        rng = self.rng
+        context_x = self.contexts[DISPLAY]
+        context_y = tables.context(self.pscid_y)
+        context_z = tables.context(pscid_z, root=tables.roots[self.pscid_y])
+        metric("context_x", hex(context_x))
+        metric("context_y", hex(context_y))
+
+        shared = self.layout.region()
+        self.map_both(shared, settings["pages"])
+        camera_region = self.fresh_page(CAMERA, pages=4)
+        env.load_tables()
+        self.expect_pattern(self.layout)
+        await self.enable()
+        env.set_backpressure(**settings["backpressure"])
+        pages = [shared + page * FRAME for page in range(settings["pages"])]
+        display = Background(env, DISPLAY, pages, rng)
+        camera = Background(env, CAMERA, [camera_region + page * FRAME for page in range(4)],
+                            rng)
+        self.camera = camera
+
+        # Low word then high word, with misses between the writes
+        step = 0
+        for target in [context_y, context_x] * settings["rounds"]:
+            await self.write_word(False, target)
+            await self.misses()
+            await self.camera_mode(step)
+            step += 1
+            await self.write_word(True, target)
+            await env.wait_cycles(settings["settle"])
+            await self.misses()
+
+        # High word then low word: the high write applies the old low word from the shadow
+        await self.write_word(True, context_z)
+        await self.misses()
+        await self.write_word(False, context_z)
+        await self.misses()
+        await self.camera_mode(step)
+        display.stop()
+        await env.wait_idle(settings["limit"])
+        await env.command(use_pscid=True, pscid=pscid_z)
+        display = Background(env, DISPLAY, pages, rng)
+        await self.write_word(True, context_z)
+        await env.wait_cycles(settings["settle"])
+        await self.misses()
+        await env.wait_cycles(settings["settle"])
+
+        display.stop()
+        camera.stop()
+        await env.wait_idle(settings["limit"])
+        env.set_backpressure()
+        sb = env.scoreboard
+        roots = {}
+        for txn in sb.txns[(DISPLAY, False)]:
+            if txn.downstream_addr is not None:
+                frame = txn.downstream_addr >> 12
+                owner = "x" if self.layout.pages.get((DISPLAY_PSCID, txn.addr >> 12), -1) >> 12 \
+                    == frame else "y"
+                roots[owner] = roots.get(owner, 0) + 1
+        metric("context_display_reads_space_x", roots.get("x", 0))
+        metric("context_display_reads_space_y", roots.get("y", 0))
+        metric("context_camera_reads", camera.sent)
+        metric("context_camera_errors", sum(1 for txn in sb.txns[(CAMERA, False)]
+                                            if txn.outcome and txn.outcome.error))
+        await self.check_fault_queue_empty("context")
+
+
+# RANDOM
+def beat_addresses(addr: int, length: int, size: int, burst: int) -> List[int]:
+    step = 1 << size
+    aligned = addr & ~(step - 1)
+    if burst == BURST_FIXED:
+        return [addr] * (length + 1)
+    if burst == BURST_WRAP:
+        span = step * (length + 1)
+        low = addr // span * span
+        return [low + (aligned - low + step * beat) % span for beat in range(length + 1)]
+    return [addr] + [aligned + step * beat for beat in range(1, length + 1)]
+
+
+def lane_strobe(addr: int, size: int) -> int:
+    step = 1 << size
+    lane = addr % DATA_LANES
+    first = lane & ~(step - 1)
+    return ((1 << step) - 1) << first & ~((1 << lane) - 1) & 0xFF
+
+
+DATA_LANES = 8
+
+
+@pyuvm.test(timeout_time=TIMEOUT_MS * 6, timeout_unit="ms")
+class RandomTest(DeviceSetup):
+    """Random bursts of every kind from both devices with page-table changes, each followed
+    by a covering command, and device mode changes, on fixed seeds."""
+
+    async def body(self):
+        for seed in seeds_to_run(self.settings):
+            await self.run_seed(seed)
+            if self.env.scoreboard.errors:
+                break
+
+    def build_space(self, device: int):
+        settings = self.settings
+        layout = self.layout
+        pscid = self.pscids[device]
+        region = layout.region()
+        rng = self.rng
+        user_ro = PTE_V | PTE_R | PTE_U | PTE_A | PTE_D
+        choices = [USER_RW] * 6 + [user_ro, USER_RX, SUPER_RW, USER_RW & ~PTE_A,
+                                   USER_RW & ~PTE_D]
+        pool = []
+        for page in range(settings["pages"]):
+            vaddr = region + page * FRAME
+            if rng.random() < settings["holes"]:
+                pool.append(vaddr)
+                continue
+            layout.map_pages(pscid, vaddr, 1, rng.choice(choices))
+            pool.append(vaddr)
+            self.remappable.append((device, vaddr))
+        napot = region + (1 << 21)
+        layout.map_napot(pscid, napot)
+        pool += [napot + page * FRAME for page in rng.sample(range(16), 4)]
+        mega = region + (4 << 21)
+        paddr = layout.frames(512, align=1 << 21)
+        self.env.tables.map(pscid, mega, paddr, "2m", USER_RW)
+        pool += [mega + rng.randrange(512) * FRAME for _ in range(4)]
+        broken = region + (8 << 21)
+        layout.map_pages(pscid, broken, 1, USER_RW)
+        self.env.pte_memory.error_words.add(
+            self.env.tables.pte_address(pscid, broken, 0, False))
+        pool.append(broken)
+        return pool
+
+    def random_burst(self, device: int, pool: List[int]):
+        rng = self.rng
+        settings = self.settings
+        write = rng.random() < settings["write_share"] and not (
+            device == DISPLAY and rng.random() < 0.5)
+        page = rng.choice(pool)
+        size = 3 if rng.random() < 0.7 else rng.randrange(3)
+        roll = rng.random()
+        if roll < settings["fixed_share"]:
+            burst, length = BURST_FIXED, rng.randrange(8)
+        elif roll < settings["fixed_share"] + settings["wrap_share"]:
+            burst, length = BURST_WRAP, rng.choice((1, 3, 7, 15))
+        else:
+            burst, length = BURST_INCR, rng.randrange(16)
+        span = (length + 1) << size
+        if burst == BURST_INCR and length and rng.random() < settings["crossing_share"]:
+            offset = FRAME - rng.randrange(1, length + 1) * (1 << size)
+        else:
+            offset = rng.randrange(max(1, (FRAME - span) >> size)) << size
+        vaddr = page + offset
+        ident = rng.randrange(settings["ids"])
+        if write:
+            data = [rng.getrandbits(64) for _ in range(length + 1)]
+            strobes = [lane_strobe(addr, size) for addr in
+                       beat_addresses(vaddr, length, size, burst)]
+            return self.env.masters[device].write(vaddr, data, size=size, ident=ident,
+                                                  burst=burst, strb=strobes)
+        prot = PROT_FETCH if rng.random() < settings["fetch_share"] else 0b010
+        return self.env.masters[device].read(vaddr, length, size=size, ident=ident,
+                                             burst=burst, prot=prot)
+
+    async def traffic(self, device: int, pool: List[int], count: int):
+        master = self.env.masters[device]
+        for _ in range(count):
+            while len(master.sent[False]) + len(master.writes_aw) >= 4:
+                await self.env.wait_cycles(1)
+            self.random_burst(device, pool)
+            await self.env.wait_cycles(self.rng.randrange(3))
+
+    async def events(self, rounds_done):
+        """Page-table changes, each followed by a covering command, and mode flips."""
+        env = self.env
+        rng = self.rng
+        settings = self.settings
+        while not rounds_done[0]:
+            await env.wait_cycles(rng.randrange(*settings["event_gap"]))
+            if rounds_done[0]:
+                return
+            if rng.random() < settings["mode_flip_share"]:
+                device = rng.randrange(2)
+                await env.program_device(device, rng.choice((MODE_BARE, MODE_OFF)))
+                await env.wait_cycles(rng.randrange(20, 80))
+                await env.program_device(device, MODE_SV39)
+                self.flips += 1
+                continue
+            device, vaddr = rng.choice(self.remappable)
+            pscid = self.pscids[device]
+            address = env.tables.pte_address(pscid, vaddr, 0, False)
+            old = env.tables.words[address]
+            if rng.random() < 0.5:
+                value = sv39.make_pte(self.layout.frames(1) >> 12, old & 0x3FF)
+            else:
+                value = old ^ PTE_W if old & PTE_R else old
+            env.tables.words[address] = value
+            env.write_pte(address, value)
+            form = rng.choice(("vaddr_pscid", "vaddr", "pscid", "global"))
+            cycles = await env.command(use_vaddr="vaddr" in form, vaddr=vaddr,
+                                       use_pscid="pscid" in form, pscid=pscid)
+            self.commands.append((form, cycles))
+
+    async def run_seed(self, seed: int):
+        settings = self.settings
+        env = self.env
+        if not hasattr(self, "rng"):
+            await self.setup(seed, tuple(settings["pte_latency"]))
+        else:
+            self.rng = random.Random(seed)
+        self.remappable = []
+        self.commands = []
+        self.flips = 0
+        before = dict(env.tables.words)
+        pools = [self.build_space(device) for device in (DISPLAY, CAMERA)]
+        for address, value in env.tables.words.items():
+            if before.get(address) != value:
+                env.write_pte(address, value)
+        await self.enable()
+        env.set_backpressure(**settings["backpressure"])
+        start = env.cycle
+        for _ in range(settings["rounds"]):
+            done = [False]
+            events = cocotb.start_soon(self.events(done))
+            tasks = [cocotb.start_soon(self.traffic(device, pools[device],
+                                                   settings["per_round"]))
+                     for device in (DISPLAY, CAMERA)]
+            for task in tasks:
+                await task
+            done[0] = True
+            await events
+            await env.wait_idle(settings["limit"])
+            await self.check_fault_queue_empty(f"random seed {seed}", overflow_allowed=True)
+        env.set_backpressure()
+        sb = env.scoreboard
+        summary = sb.summary()
+        metric(f"random_{seed}_cycles", env.cycle - start)
+        metric(f"random_{seed}_transactions", summary["transactions"])
+        metric(f"random_{seed}_error_responses", summary["errors"])
+        metric(f"random_{seed}_stale_outcomes", summary["stale_outcomes"])
+        metric(f"random_{seed}_commands", len(self.commands))
+        metric(f"random_{seed}_command_cycles_max",
+               max((cycles for _, cycles in self.commands if cycles is not None), default=0))
+        metric(f"random_{seed}_mode_flips", self.flips)
+        metric(f"random_{seed}_fault_queue_overflows", getattr(self, "overflows", 0))
+        causes = {}
+        for txn in sb.all_txns:
+            if txn.outcome and txn.outcome.error:
+                causes[txn.outcome.value] = causes.get(txn.outcome.value, 0) + 1
+        metric(f"random_{seed}_causes", ",".join(f"{cause}:{count}" for cause, count in
+                                                  sorted(causes.items())) or "none")
