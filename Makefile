@@ -4,6 +4,8 @@ SHELL := /bin/bash
 
 TOP := bg_tlb_top
 BUILDS := small large
+IOMMU_TOP := bg_iommu_top
+IOMMU_FILES := -f rtl/bg_iommu.f -f rtl/bg_iommu_check.f
 BUILD_DIR := build
 
 PYTHON ?= python3
@@ -22,13 +24,14 @@ PROOFS_CI := $(filter-out $(PROOFS_EXTRA),$(PROOFS))
 
 LINT_TARGETS := $(addprefix lint-,$(BUILDS))
 ELAB_TARGETS := $(addprefix elab-,$(BUILDS))
-SYNTH_TARGETS := $(addprefix synth-,$(BUILDS))
+SYNTH_TARGETS := $(addprefix synth-,$(BUILDS) iommu)
 PNR_TARGETS := $(addprefix pnr-,$(BUILDS))
 GATES_TARGETS := $(addprefix gates-,$(BUILDS))
 MODEL_TARGETS := $(addprefix model-,$(MODELS))
 FORMAL_TARGETS := $(addprefix formal-,$(PROOFS))
 
 .PHONY: all lint elab test coverage soak formal formal-extra synth pnr model qemu mutants
+.PHONY: lint-iommu elab-iommu test-iommu
 .PHONY: mutants-top clean
 .PHONY: $(LINT_TARGETS) $(ELAB_TARGETS) $(SYNTH_TARGETS) $(PNR_TARGETS) $(MODEL_TARGETS)
 .PHONY: $(FORMAL_TARGETS)
@@ -41,26 +44,41 @@ all: lint elab test
 # synthesis, and a width cast by a parameter such as SETS'(1) is a no-op only in some builds.
 SLANG_WARNINGS := -Wextra -Wno-case-redundant-default -Wno-useless-cast -Werror
 
-lint: $(LINT_TARGETS)
+lint: $(LINT_TARGETS) lint-iommu
 
 $(LINT_TARGETS): lint-%:
 	verilator --lint-only -Wall --top-module $(TOP) rtl/bg_lint.vlt -f rtl/bg_$*.f -f rtl/bg_check.f
 	slang --quiet --top $(TOP) $(SLANG_WARNINGS) -f rtl/bg_$*.f -f rtl/bg_check.f
 
+lint-iommu:
+	verilator --lint-only -Wall --top-module $(IOMMU_TOP) rtl/bg_lint.vlt $(IOMMU_FILES)
+	slang --quiet --top $(IOMMU_TOP) $(SLANG_WARNINGS) $(IOMMU_FILES)
+
 # ELABORATION
-elab: $(ELAB_TARGETS)
+elab: $(ELAB_TARGETS) elab-iommu
 
 $(ELAB_TARGETS): elab-%:
 	mkdir -p $(BUILD_DIR)/elab
 	yosys -q -l $(BUILD_DIR)/elab/$*.log \
-	  -p 'read_slang --keep-hierarchy --top $(TOP) -f rtl/bg_$*.f; script syn/elab.ys' \
+	  -p 'read_slang --keep-hierarchy --top $(TOP) -f rtl/bg_$*.f; hierarchy -check -top $(TOP); script syn/elab.ys' \
 	  || { tail -n 40 $(BUILD_DIR)/elab/$*.log; exit 1; }
+
+elab-iommu:
+	mkdir -p $(BUILD_DIR)/elab
+	yosys -q -l $(BUILD_DIR)/elab/iommu.log \
+	  -p 'read_slang --keep-hierarchy --top $(IOMMU_TOP) -f rtl/bg_iommu.f; hierarchy -check -top $(IOMMU_TOP); script syn/elab.ys' \
+	  || { tail -n 40 $(BUILD_DIR)/elab/iommu.log; exit 1; }
 
 # SIMULATION
 test:
 	mkdir -p $(BUILD_DIR)/test
 	$(PYTHON) -m pytest -n $(JOBS) -o cache_dir=$(BUILD_DIR)/test/.pytest_cache \
 	  --junitxml=$(BUILD_DIR)/test/results.xml dv
+
+test-iommu:
+	mkdir -p $(BUILD_DIR)/test-iommu
+	$(PYTHON) -m pytest -n $(JOBS) -o cache_dir=$(BUILD_DIR)/test-iommu/.pytest_cache \
+	  --junitxml=$(BUILD_DIR)/test-iommu/results.xml dv/iommu
 
 qemu:
 	mkdir -p $(BUILD_DIR)/qemu

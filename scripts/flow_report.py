@@ -25,7 +25,8 @@ SCRIPT_LINES = {
 CELLS = re.compile(r"^\s*([0-9]+)\s+\S+\s+cells$")
 USAGE_HEADER = re.compile(r"^Cell type report:")
 USAGE_ROW = re.compile(r"^\s+([A-Za-z][A-Za-z -]*?)\s+([0-9]+)\s+[0-9.]+$")
-CHIP_AREA = re.compile(rf"^\s*Chip area for module '\\bg_tlb_top': {NUMBER}$")
+CHIP_AREA = re.compile(rf"^\s*Chip area for module '\\bg_(?:tlb|iommu)_top': {NUMBER}$")
+DESIGNS = {"small": "bg_tlb_small", "large": "bg_tlb_large", "iommu": "bg_iommu"}
 
 
 class ReportError(Exception):
@@ -153,14 +154,14 @@ def layout_figures(logs):
 
 def main():
     parser = argparse.ArgumentParser(description="Figures of one OpenROAD flow run")
-    parser.add_argument("build", choices=["small", "large"])
+    parser.add_argument("build", choices=sorted(DESIGNS))
     parser.add_argument("--work-home", type=Path,
                         help="the flow's WORK_HOME (default build/orfs/<build>)")
     parser.add_argument("--stage", choices=["synth", "final"], default="final")
     args = parser.parse_args()
 
     work_home = args.work_home or ROOT / "build" / "orfs" / args.build
-    design = Path("asap7") / f"bg_tlb_{args.build}" / "base"
+    design = Path("asap7") / DESIGNS[args.build] / "base"
     reports = work_home / "reports" / design
     logs = work_home / "logs" / design
 

@@ -1,4 +1,4 @@
-current_design bg_tlb_top
+current_design $::env(DESIGN_NAME)
 
 # CLOCK
 # ASAP7 libraries use picoseconds. 3000 ps is 333 MHz.

@@ -1,4 +1,3 @@
-hierarchy -check -top bg_tlb_top
 proc
 
 # LATCHES

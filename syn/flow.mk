@@ -1,13 +1,19 @@
 BG_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 
+# A config sets BG_BUILD and, for a block other than the TLB block, its top and file list.
+BG_TOP ?= bg_tlb_top
+BG_FILE_LIST ?= rtl/bg_tlb.f
+BG_NICKNAME ?= bg_tlb_$(BG_BUILD)
+BG_PARAMETER_LIST ?= rtl/bg_$(BG_BUILD).f
+
 export PLATFORM = asap7
-export DESIGN_NAME = bg_tlb_top
-export DESIGN_NICKNAME = bg_tlb_$(BG_BUILD)
+export DESIGN_NAME = $(BG_TOP)
+export DESIGN_NICKNAME = $(BG_NICKNAME)
 
 # SOURCES AND PARAMETERS
 # The file list and the top parameters are read from the same .f files that lint and simulation use.
-export VERILOG_FILES := $(addprefix $(BG_ROOT)/,$(filter %.sv,$(shell cat $(BG_ROOT)/rtl/bg_tlb.f)))
-export VERILOG_TOP_PARAMS := $(shell sed -n 's/^-G\([A-Z_]*\)=\([0-9]*\)$$/\1 \2/p' $(BG_ROOT)/rtl/bg_$(BG_BUILD).f)
+export VERILOG_FILES := $(addprefix $(BG_ROOT)/,$(filter %.sv,$(shell cat $(BG_ROOT)/$(BG_FILE_LIST))))
+export VERILOG_TOP_PARAMS := $(shell sed -n 's/^-G\([A-Z_]*\)=\([0-9]*\)$$/\1 \2/p' $(BG_ROOT)/$(BG_PARAMETER_LIST))
 export VERILOG_DEFINES = -D BG_ASAP7
 export SDC_FILE = $(BG_ROOT)/syn/constraints.sdc
 
