@@ -132,9 +132,11 @@ access fault (PTE read error)       1               5              7
 page fault                          12              13             15
 =================================== =============== ============== ================
 
-PSCIDs are system-wide, as the TLB block requires of ASIDs. The display and the camera may run
-under one PSCID and root and then share cached translations. A driver that reuses a PSCID for
-another address space issues a command for it first.
+PSCIDs are local to a device, as ASIDs are local to a hart in the TLB block. A translation is
+cached for the devices whose context equals the context of the walk that read it, so the
+display and the camera share every translation when they run under one context, and may use
+one PSCID for different address spaces. A driver that reuses a PSCID of a device for another
+address space issues a command for it first.
 
 Mode and context changes
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -255,8 +257,8 @@ Offset   Register          Access Fields
 ======== ================= ====== =========================================================
 
 STATUS. CMD_BUSY is high from the cycle after a command is written up to and including the
-cycle in which the command completes. CMD_ERROR is set by a write of CMD while CMD_BUSY is high. DEVn_BUSY is high while
-the device has a transaction open, from its address handshake until its last R beat or its B
+cycle in which the command completes. CMD_ERROR is set by a write of CMD while CMD_BUSY is
+high. DEVn_BUSY is high while the device has a transaction open, from its address handshake until its last R beat or its B
 has been given upstream.
 
 IRQ_STATUS. FQ_NOT_EMPTY follows the fault queue. FQ_OVERFLOW is the queue's overflow flag,
