@@ -11,13 +11,35 @@ import sys
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[1]
-TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
-WORK = ROOT / "build" / "mutants"
+# Each block has its own table of 30 rows, drawn over its own units.
+BLOCKS = {
+    "tlb": {
+        "table": ROOT / "dv" / "mutants" / "mutants.csv",
+        "work": ROOT / "build" / "mutants",
+        "units": "rtl/bg_*.sv",
+        "builds": [("bg_tlb_top", "rtl/bg_small.f"), ("bg_tlb_top", "rtl/bg_large.f")],
+        "seed": "bluegrass-tlb",
+        "proofs": "equiv_",
+    },
+    "iommu": {
+        "table": ROOT / "dv" / "mutants" / "iommu_mutants.csv",
+        "work": ROOT / "build" / "mutants-iommu",
+        "units": "rtl/iommu/bg_iommu_*.sv",
+        "builds": [("bg_iommu_top", "rtl/bg_iommu.f")],
+        "seed": "bluegrass-iommu",
+        "proofs": "iommu_equiv_",
+    },
+}
+BLOCK = BLOCKS["tlb"]
+TABLE = BLOCK["table"]
+WORK = BLOCK["work"]
 COLUMNS = ["id", "file", "line", "kind", "operator", "old", "new", "test", "status"]
 
 # Interfaces, wiring and the RAM, clock-gate and synchronizer wrappers hold no unit logic.
 SKIPPED_FILES = {
     "bg_tlb_top.sv",
+    "bg_iommu_top.sv",
+    "bg_iommu_pkg.sv",
     "bg_sram_sp.sv",
     "bg_sync.sv",
     "bg_clock_gate.sv",
@@ -156,7 +178,7 @@ def code_part(text):
 def unit_files():
     return sorted(
         path
-        for path in (ROOT / "rtl").glob("bg_*.sv")
+        for path in ROOT.glob(BLOCK["units"])
         if path.name not in SKIPPED_FILES and not path.name.endswith("_if.sv")
     )
 
@@ -278,10 +300,10 @@ def copy_tree(destination):
 
 def builds(tree):
     # Verilator alone lets an elaboration-time $error through, so slang elaborates too.
-    for build in ("small", "large"):
-        for command in (["verilator", "--lint-only", "-Wno-fatal", "--top-module", "bg_tlb_top",
-                         "-f", f"rtl/bg_{build}.f"],
-                        ["slang", "--quiet", "--top", "bg_tlb_top", "-f", f"rtl/bg_{build}.f"]):
+    for top, file_list in BLOCK["builds"]:
+        for command in (["verilator", "--lint-only", "-Wno-fatal", "--top-module", top,
+                         "-f", file_list],
+                        ["slang", "--quiet", "--top", top, "-f", file_list]):
             result = subprocess.run(command, cwd=tree, capture_output=True, text=True,
                                     timeout=BUILD_TIMEOUT)
             if result.returncode != 0:
@@ -395,13 +417,14 @@ def run_rows(rows, timeout, jobs, keep, record):
 
 
 def in_scope(row, scope):
-    top_level = row["test"].startswith("dv/top/")
+    top_level = row["test"].startswith(("dv/top/", "dv/iommu/test_"))
     return top_level if scope == "top" else not top_level
 
 
 def prove(row, jobs):
     """Apply a mutant to a copy and run its eqy or sby proof against the unchanged RTL."""
-    configs = [ROOT / "dv" / "mutants" / f"equiv_{row['id']}.{tool}" for tool in ("eqy", "sby")]
+    configs = [ROOT / "dv" / "mutants" / f"{BLOCK['proofs']}{row['id']}.{tool}"
+               for tool in ("eqy", "sby")]
     found = [config for config in configs if config.exists()]
     if len(found) != 1:
         sys.exit(f"mutant {row['id']}: needs exactly one of "
@@ -433,10 +456,11 @@ def prove(row, jobs):
 
 def main():
     parser = argparse.ArgumentParser()
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="tlb")
     commands = parser.add_subparsers(dest="command", required=True)
     draw_command = commands.add_parser("draw")
     draw_command.add_argument("--count", type=int, default=30)
-    draw_command.add_argument("--seed", default="bluegrass-tlb")
+    draw_command.add_argument("--seed")
     prove_command = commands.add_parser("prove")
     prove_command.add_argument("id")
     for name in ("run", "run-all"):
@@ -453,8 +477,13 @@ def main():
         command.add_argument("--record", action="store_true")
     arguments = parser.parse_args()
 
+    global BLOCK, TABLE, WORK
+    BLOCK = BLOCKS[arguments.block]
+    TABLE = BLOCK["table"]
+    WORK = BLOCK["work"]
+
     if arguments.command == "draw":
-        draw(arguments.count, arguments.seed)
+        draw(arguments.count, arguments.seed or BLOCK["seed"])
         return
 
     rows = read_table()
