@@ -28,6 +28,9 @@ PADDR_WIDTH = 56
 DATA_BYTES = 8
 CLOCK_NS = 10
 
+# PTE reads: ARLEN, ARSIZE, ARBURST, ARLOCK, ARCACHE, ARPROT
+PTE_READ_FIELDS = (0, 3, 1, 0, 0, 0)
+
 # Physical memory plan of the tests
 TABLE_BASE = 0x8000_0000
 TABLE_SIZE = 0x0040_0000
@@ -331,6 +334,7 @@ class IommuEnv(uvm_env):
         self.reset_output_errors = 0
         self.irq_seen: List[int] = []
         self.pte_reads: List[tuple] = []    # (cycle, ARID, address) of every PTE read
+        self.pte_open = set()
         self.seed = 0
 
     # SET-UP
@@ -519,6 +523,7 @@ class IommuEnv(uvm_env):
                     self.in_reset = False
                     self.reset_ends.append(cycle)
                     self.scoreboard.reset(cycle)
+                    self.pte_open.clear()
                 dut.rst_n.value = 1
             await ReadOnly()
             if self.in_reset:
@@ -545,6 +550,24 @@ class IommuEnv(uvm_env):
             self.scoreboard.error(f"cycle {cycle}: {high} high with rst_n low")
         self.reset_output_errors += bool(high)
 
+    def check_pte_port(self, cycle: int):
+        """Single-beat 8-byte reads, ARPROT and ARCACHE 0, one read outstanding per ID."""
+        pte = self.ports["pte_axi"]
+        sb = self.scoreboard
+        if pte["arvalid"] and pte["arready"]:
+            arid, address = pte["arid"], pte["araddr"]
+            fields = tuple(pte["ar" + name] for name in
+                           ("len", "size", "burst", "lock", "cache", "prot"))
+            if fields != PTE_READ_FIELDS or address & 0x7:
+                sb.error(f"cycle {cycle}: PTE read of {address:#x} with (len, size, burst, "
+                         f"lock, cache, prot) {fields}")
+            if arid in self.pte_open:
+                sb.error(f"cycle {cycle}: second PTE read outstanding on ARID {arid}")
+            self.pte_open.add(arid)
+            self.pte_reads.append((cycle, arid, address))
+        if pte["rvalid"] and pte["rready"]:
+            self.pte_open.discard(pte["rid"])
+
     def sample(self, cycle: int):
         sb = self.scoreboard
         dut = self.dut
@@ -561,9 +584,7 @@ class IommuEnv(uvm_env):
                 sb.error(f"cycle {cycle}: PSLVERR on {address:#x}")
         if int(dut.irq.value):
             self.irq_seen.append(cycle)
-        pte = self.ports["pte_axi"]
-        if pte["arvalid"] and pte["arready"]:
-            self.pte_reads.append((cycle, pte["arid"], pte["araddr"]))
+        self.check_pte_port(cycle)
 
         for device in range(NUM_DEVICES):
             up = self.ports[f"s{device}_axi"]

@@ -687,9 +687,11 @@ class Background:
 
 @pyuvm.test(timeout_time=TIMEOUT_MS * 2, timeout_unit="ms")
 class ContextChangeTest(DeviceSetup):
-    """Context writes in both word orders with misses between them, and mode changes, under
-    DMA traffic. The model applies the low word through the shadow register, so a result
-    from half of an old and half of a new context fails the address check."""
+    """Context writes in both word orders with misses between them, mode changes, and one
+    PSCID naming a different address space on each device, under DMA traffic. The model
+    applies the low word through the shadow register, so a result from half of an old and
+    half of a new context fails the address check. The contexts' own MODE fields are 8, 0
+    and 9, which the device mode overrides."""
 
     def map_both(self, vaddr: int, pages: int):
         for pscid in (DISPLAY_PSCID, self.pscid_y):
@@ -747,8 +749,9 @@ class ContextChangeTest(DeviceSetup):
         await self.setup(settings["seed"], tuple(settings["pte_latency"]))
         rng = self.rng
         context_x = self.contexts[DISPLAY]
-        context_y = tables.context(self.pscid_y)
-        context_z = tables.context(pscid_z, root=tables.roots[self.pscid_y])
+        low_bits = (1 << 60) - 1
+        context_y = tables.context(self.pscid_y) & low_bits
+        context_z = 9 << 60 | tables.context(pscid_z, root=tables.roots[self.pscid_y]) & low_bits
         metric("context_x", hex(context_x))
         metric("context_y", hex(context_y))
 
@@ -791,6 +794,16 @@ class ContextChangeTest(DeviceSetup):
         await self.misses()
         await env.wait_cycles(settings["settle"])
 
+        # One PSCID naming another address space on each device
+        context_w = sv39.satp_value(sv39.SATP_MODE_SV39, DISPLAY_PSCID,
+                                    tables.roots[self.pscid_y] >> 12)
+        await env.program_device(DISPLAY, MODE_SV39, context_x)
+        camera.stop()
+        await env.wait_device_idle(CAMERA, settings["limit"])
+        await env.program_device(CAMERA, MODE_SV39, context_w)
+        camera = Background(env, CAMERA, pages, rng)
+        await env.wait_cycles(settings["shared_cycles"])
+
         display.stop()
         camera.stop()
         await env.wait_idle(settings["limit"])
@@ -805,7 +818,7 @@ class ContextChangeTest(DeviceSetup):
                 roots[owner] = roots.get(owner, 0) + 1
         metric("context_display_reads_space_x", roots.get("x", 0))
         metric("context_display_reads_space_y", roots.get("y", 0))
-        metric("context_camera_reads", camera.sent)
+        metric("context_camera_reads_shared_pscid", camera.sent)
         metric("context_camera_errors", sum(1 for txn in sb.txns[(CAMERA, False)]
                                             if txn.outcome and txn.outcome.error))
         await self.check_fault_queue_empty("context")

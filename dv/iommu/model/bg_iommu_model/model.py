@@ -93,12 +93,8 @@ class DeviceSettings:
 
 
 class DeviceRegisters:
-    """Settings of one device over time.
-
-    A write whose access phase ends in cycle w is seen by transactions accepted in cycles
-    after w. One accepted in cycle w itself may see either value, because the document does
-    not order the two.
-    """
+    """Settings of one device over time. A write whose access phase ends in cycle w is seen
+    by transactions accepted in cycles after w, and not by one accepted in cycle w."""
 
     def __init__(self):
         self.changes: List[Tuple[int, DeviceSettings]] = [(-1, DeviceSettings())]
@@ -130,9 +126,7 @@ class DeviceRegisters:
         return chosen
 
     def candidates(self, cycle: int) -> List[DeviceSettings]:
-        first = self.at(cycle)
-        second = self.at(cycle + 1)
-        return [first] if first == second else [first, second]
+        return [self.at(cycle)]
 
     def reset(self, cycle: int):
         """Reset ended before `cycle`, the first cycle a transaction can be accepted."""

@@ -1,0 +1,148 @@
+IOMMU verification
+==================
+
+We verify ``bg_iommu_top`` at its ports against one transaction-level reference model,
+written from Bluegrass IOMMU interface and Bluegrass-TLB interface by engineers who did not
+read the RTL bodies. The model lives in ``dv/iommu/model/bg_iommu_model`` and reuses the TLB
+block's Sv39 walk (``bg_model.sv39``) and its page-table image over time
+(``bg_model.scoreboard.ImageHistory``). Every simulation runs with the bound checkers and
+assertions on and from random initial state, as the TLB block's do.
+
+Reference model
+---------------
+
+For every upstream transaction the model gives the set of legal outcomes, either a downstream
+transaction at a physical address or an error response with a fault cause.
+
+- Device settings (mode, PRIV_S, SUM and context) are those in effect at the acceptance
+  cycle. A register write whose access phase ends in cycle w is seen from cycle w + 1. The low
+  context word goes to a shadow and the high word applies the whole context, so a transaction
+  translated under half of an old and half of a new context fails the address check.
+- The acceptance checks run in the order of the interface: mode Off or reserved gives cause
+  256, an INCR burst whose last byte leaves its 4 KiB page gives 260, Bare zero-extends.
+- Sv39 translates with the context's PSCID and root, the device's privilege and SUM, MXR 0,
+  an instruction fetch for ARPROT[2]. Page faults give 12, 13 or 15 and an error on a PTE
+  read gives 1, 5 or 7.
+- A translation is legal when it is the walk of the page-table image as of some cycle T
+  between the end of reset and the cycle the outcome is seen, and no invalidation command
+  that covers it, written after T, had completed before that. A fault that no TLB may hold
+  (a fault of the PTE encoding or an access fault) must also come from an image no older than
+  a walk's length before acceptance.
+- Each error transaction makes one fault record (cause, device, read or write, ID, address).
+
+The model reads every PTE of one walk from the same image. This holds because the tests
+change only leaf PTEs. A command counts as completed at the STATUS read that first finds
+CMD_BUSY clear, which can be later than the real completion, so the window rule is checked a
+little more loosely than the interface allows.
+
+Environment
+-----------
+
+``dv/iommu/bg_iommu_tb.py`` holds the environment (``IommuEnv``). Its docstring shows how a
+test uses it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Job
+   * - ``DmaMaster`` (x2)
+     - upstream AXI4 master on cocotbext-axi's channel sources and sinks, several IDs
+       outstanding, AW and W of each write delayed on their own, random valid gaps and ready
+       low cycles
+   * - ``DownstreamRam`` (x2)
+     - cocotbext-axi ``AxiRam`` on each downstream port, with SLVERR and DECERR regions,
+       random ready and valid gaps, AxREADY held low on demand, and an AWREADY that waits for
+       WVALID
+   * - PTE memory
+     - the TLB block's ``PageTableRam`` on ``pte_axi``, fixed or random latency, SLVERR words
+   * - APB driver
+     - cocotbext-axi ``ApbMaster``, with helpers for device set-up, commands and the fault
+       queue
+   * - monitor and scoreboard
+     - every handshake of the five AXI ports and the register port, every cycle
+
+The downstream memories and the PTE memory share one sparse memory, so the page tables live
+in the same physical image as the DMA buffers. cocotbext-axi's ``AxiMaster`` is not used
+upstream, because it splits every burst at a 4 KiB boundary (a crossing burst is the stimulus
+of cause 260) and cannot hold W back from its AW.
+
+The scoreboard checks:
+
+- downstream issue in acceptance order per channel, each with the model's address and the
+  upstream ID, length, size, burst, lock, cache, prot and QoS, and with AxVALID and its
+  payload held until AxREADY
+- W beats forwarded in AW order with their data, strobes and WLAST, and none for an error AW
+- every R beat and B passed through unchanged from the downstream beat of its ID, and read
+  data equal to the pattern at the physical address where the test filled one
+- error responses with AxLEN + 1 beats, RRESP SLVERR, RDATA zero, RLAST on the last, or one
+  B SLVERR after the last W beat, and the model's cause for each
+- that an error response follows every earlier response of its channel, that nothing later
+  on the channel is issued before it, and that no error R beat falls inside a downstream burst
+- fault records read through the registers against the error transactions, in channel order
+- PTE reads as single-beat 8-byte reads, ARPROT and ARCACHE 0, one outstanding per ID
+- that no handshake output is high while ``rst_n`` is low, and that every transaction is
+  answered exactly once
+
+Tests
+-----
+
+The tests are in ``dv/iommu/dma_tests.py`` with their settings in
+``dv/tests/cases/iommu.json``, and ``dv/iommu/test_iommu.py`` runs them under pytest. Each
+prints its figures as ``METRIC`` lines.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Covers
+   * - ``StreamingTest``
+     - the display reads a framebuffer of 16 scattered 4 KiB pages and a 64 KiB Svnapot
+       region while the camera writes 16 pages, four IDs each, random backpressure on every
+       channel, the written data checked in memory at the end
+   * - ``LatencyTest``
+     - per channel, micro-TLB hit, shared-TLB hit and a three-level walk at the 20-cycle
+       memory, with and without downstream AxREADY held low, one address per cycle on hits,
+       and the cycles R, W and B add
+   * - ``MissTogetherTest``
+     - three-level walks started in one cycle on the display AR and both camera channels, on
+       both display channels, on both camera channels and on all four (review row I1)
+   * - ``WriteOrderTest``
+     - W before AW, AW before W, W held back upstream, an AWREADY that waits for WVALID, and
+       an error AW between translated ones
+   * - ``FaultTest``
+     - causes 256 (Off and reserved), 260, 12, 13, 15, and 1, 5, 7 at each level, errors
+       among other IDs and the same ID with R gaps downstream, SLVERR and DECERR passed
+       through, the queue past 8 records with its overflow, clear and ``irq``
+   * - ``ContextChangeTest``
+     - context writes in both word orders with misses between them, contexts whose own MODE
+       field differs, Bare, Off and Sv39 changes under traffic, and one PSCID naming another
+       address space on each device (review row I3)
+   * - ``RandomTest``
+     - random INCR, FIXED and WRAP bursts of every size from both devices over 4 KiB, 64 KiB
+       and 2 MiB pages, holes and PTE read errors, leaf PTE changes each followed by a command
+       of a random form, mode changes, on fixed seeds
+
+Targets
+-------
+
+The targets are those of the interface. "About 135" for the second walk of a device is
+checked as within 140 cycles, two walk bounds of 70.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+   * - micro-TLB hit, per channel
+     - 1 cycle
+   * - shared-TLB hit, per channel
+     - 3 cycles
+   * - three-level walk, 20-cycle memory, per channel
+     - within 70 cycles
+   * - second walk of a device whose channels missed together
+     - about 135 cycles, checked as within 140
+   * - addresses taken per cycle while hitting
+     - 1
+   * - cycles added by R, W and B
+     - at most 1
