@@ -230,7 +230,8 @@ class IommuModel:
     settings are those in effect at acceptance. A translation is legal when it is the walk
     of the page-table image as of some cycle T between the end of the last reset and the
     cycle the outcome is seen, and T is not before the write of any invalidation command
-    that covers it and completed before the outcome was seen. An outcome that no TLB may
+    that covers it and completed before the outcome was seen. An image counts for every
+    cycle until the next PTE change. An outcome that no TLB may
     hold (a fault of the PTE encoding or an access fault) comes from a walk, so its image
     must also be no older than walk_window cycles before acceptance, the longest a walk the
     transaction could join has been running. Every PTE of one walk is read from the same
@@ -312,11 +313,11 @@ class IommuModel:
         for index, time in enumerate(times):
             result = sv39.translate(self.history.reader(time), settings.satp, vaddr,
                                     txn.access, priv, settings.sum, 0)
-            replaced = times[index + 1] if index + 1 < len(times) else None
-            if not result.cacheable and replaced is not None and \
-                    replaced <= txn.accept - self.walk_window:
+            # The image of times[index] holds until the next change.
+            last = times[index + 1] - 1 if index + 1 < len(times) else now
+            if not result.cacheable and last < txn.accept - self.walk_window:
                 continue
-            if any(command.covers(result, settings.satp, vaddr) and time < command.written
+            if any(command.covers(result, settings.satp, vaddr) and last < command.written
                    for command in completed):
                 continue
             if result.fault == sv39.FAULT_NONE:
