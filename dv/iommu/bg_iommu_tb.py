@@ -204,6 +204,9 @@ class DownstreamRam(AxiRam):
         self.error_regions: List[tuple] = []    # (start, end, AxiResp)
         self.pending_read_resp = None
         self.pending_write_resp = None
+        # Deep address and W queues, so AxREADY falls only when a test asks for it.
+        for sink in (self.read_if.ar_channel, self.write_if.aw_channel, self.write_if.w_channel):
+            sink.queue_occupancy_limit = 64
         self.read_if._read = self.checked_read
         self.write_if._write = self.checked_write
         self.wrap_send(self.read_if.r_channel, "rresp", "pending_read_resp")
