@@ -217,7 +217,6 @@ var issue: boolean;
 var completing: trans_count_t;
 var responding: trans_count_t;
 var index: trans_count_t;
-var id: id_t;
 begin
   -- START OF CYCLE
   queue_count := count_where(T_QUEUED, T_ERROR);
