@@ -101,7 +101,7 @@ make lint elab test coverage formal mutants
 | `mutants-top` | the rows caught by a top-level test, and the equivalence proofs of rows 33 (eqy) and 34 (sby), outside CI |
 | `qemu` | the QEMU and Spike cross-checks alone |
 | `soak` | `RandomTrafficTest` and `FenceRandomTest` on the further seeds of `dv/tests/cases/soak.json`, both builds (outside CI) |
-| `model` | the two Murphi models with rumur (outside CI) |
+| `model` | the Murphi models with rumur (outside CI) |
 | `synth` | OpenROAD flow synthesis and slow-corner timing of each build, with `scripts/flow_report.py` (needs `FLOW_HOME`) |
 | `pnr` | the whole OpenROAD flow on each build at its full sizes, with timing at both corners and the flow report (needs `FLOW_HOME`, outside CI); `LAYOUT_REDUCED=1` lays the large build out at reduced sizes instead |
 | `gates` | the synthesized netlist of each build from X in Icarus with `qreq_n` high and low at reset release, and `LatencyTest` on it in Verilator (needs `make synth` first, outside CI, `GATES_CHECK=reset` or `test` runs one of the two) |
