@@ -75,14 +75,18 @@ including cycle D old, and every transaction taken after D new.
 
 - At D each channel latches ``old_left``, the number of its old transactions
   not yet completed. A completion in cycle D is already left out of it.
-- From D + 1 until the command completes, a new entry is neither issued
-  downstream nor handed off as an error. It waits in the output queue, and so
-  does every entry behind it.
+- From D + 1 until the channel's ``old_left`` is zero, a new entry is neither
+  issued downstream nor handed off as an error. It waits in the output queue,
+  and so does every entry behind it.
 - Old entries, queued or already presented, issue as usual.
-- Every completion after D is an old one and decrements ``old_left``.
-- The command completes in the first cycle in which ``old_left`` is zero on
-  every channel, at D + 1 at the earliest. The hold still applies in that
-  cycle and is released at its closing edge.
+- Every completion after D, while the channel holds, is an old one and
+  decrements ``old_left``.
+- A channel's hold is released at the closing edge of the cycle in which its
+  own ``old_left`` reaches zero. The command completes in the first cycle in
+  which ``old_left`` is zero on every channel, at D + 1 at the earliest.
+
+A channel that has drained may issue new entries while another channel still
+holds, because every translation it takes after D is from after the fence.
 
 Completion never waits for the channel to be idle, so steady DMA cannot starve
 a command.
@@ -193,7 +197,10 @@ Decisions taken in the model
 - Acceptance errors and core faults are one fault bit, chosen at acceptance.
   At most one transaction of a run is an error transaction.
 - The other channels are one flag, set or not at D and cleared by the
-  environment in any later cycle.
+  environment in any later cycle. The model holds the channel until the
+  command completes. The design releases each channel's hold when its own
+  ``old_left`` reaches zero, which is the model's case of the flag cleared in
+  the same cycle.
 
 Planted faults
 ~~~~~~~~~~~~~~
@@ -242,9 +249,10 @@ rumur's counterexample. Each case becomes a directed test of the RTL.
    * - New error entry handed off during the hold
      - 5
      - A new error response completes during the hold and is counted as old.
-     - Let done arrive while another channel still has old transactions, and
-       accept a transaction with an acceptance error in that cycle or later. Its SLVERR must wait
-       until the command completes.
+     - Let done arrive while the channel still has old transactions, and
+       accept a transaction with an acceptance error in that cycle or later.
+       Its SLVERR must wait until the channel's old transactions have
+       completed.
 
 What the model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
