@@ -385,11 +385,18 @@ class IommuEnv(uvm_env):
         return bytes(self.memory[paddr:paddr + length])
 
     def set_backpressure(self, up_valid_gap=0.0, up_ready_low=0.0, down_ready_low=0.0,
-                         down_valid_gap=0.0, aw_waits_for_w=False):
+                         down_valid_gap=0.0, aw_waits_for_w=False, pte_ready_low=0.0,
+                         pte_out_of_order=False, pte_r_gap=0.0):
+        """Random valid gaps and ready-low cycles; no argument turns them all off."""
         for master in self.masters:
             master.set_backpressure(up_valid_gap, up_ready_low)
         for ram in self.rams:
             ram.set_backpressure(down_ready_low, down_valid_gap, aw_waits_for_w)
+        ar = self.pte_memory.ar_channel
+        ar.set_pause_generator(random_pause(self.pte_memory.rng, pte_ready_low)
+                               if pte_ready_low else None)
+        ar.pause = False
+        self.pte_memory.set_order(pte_out_of_order, pte_r_gap)
 
     def reset(self, cycles: int) -> int:
         """Assert rst_n for `cycles` cycles from the next one; returns the first cycle after."""
