@@ -1,4 +1,3 @@
-import os
 import random
 from collections import deque
 from dataclasses import dataclass, field
@@ -7,7 +6,7 @@ from typing import Dict, List, Optional, Sequence
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
-from cocotbext.axi import AxiBus, AxiResp
+from cocotbext.axi import AxiBus
 from cocotbext.axi.apb import ApbBus, ApbMaster
 from cocotbext.axi.axi_channels import (AxiARSource, AxiAWSource, AxiBSink, AxiRSink,
                                         AxiWSource)
@@ -629,6 +628,3 @@ class IommuEnv(uvm_env):
             if up["bvalid"] and up["bready"]:
                 sb.up_b(device, up["bid"], up["bresp"], cycle)
 
-
-__all__ = ["IommuEnv", "DmaMaster", "DownstreamRam", "Burst", "metric", "AxiResp",
-           "TABLE_BASE", "TABLE_SIZE", "DEVICE_NAMES"]
