@@ -245,6 +245,7 @@ class StreamingTest(IommuTest):
 
 
 # LATENCY
+DEVICE_LABELS = ("display", "camera")
 CHANNEL_LABELS = {(DISPLAY, False): "display_ar", (DISPLAY, True): "display_aw",
                   (CAMERA, False): "camera_ar", (CAMERA, True): "camera_aw"}
 
@@ -536,8 +537,7 @@ class FaultTest(DeviceSetup):
         await env.wait_idle(2000)
         await self.expect_records("crossing", [CAUSE_TYPE_DISALLOWED] * 8)
 
-        # Page faults for each access type
-        expected = []
+        # Page faults for each access type, a few at a time so the queue never fills
         for device in (DISPLAY, CAMERA):
             rw = self.page(device, USER_RW)
             ro = self.page(device, user_ro)
@@ -558,18 +558,21 @@ class FaultTest(DeviceSetup):
                 (False, unmapped, 0b010, 13), (True, unmapped, 0b010, 15),
                 (False, unmapped, PROT_FETCH, 12),
             ]
-            for write, vaddr, prot, cause in cases:
-                issue(env, device, write, vaddr + 8 * rng.randrange(32), rng.randrange(4),
-                      ident=rng.randrange(16), prot=prot)
-                if cause is not None:
-                    expected.append(cause)
-        await env.wait_idle(4000)
-        await self.expect_records("page", expected)
+            for batch in range(0, len(cases), 6):
+                expected = []
+                for write, vaddr, prot, cause in cases[batch:batch + 6]:
+                    issue(env, device, write, vaddr + 8 * rng.randrange(32), rng.randrange(4),
+                          ident=rng.randrange(16), prot=prot)
+                    if cause is not None:
+                        expected.append(cause)
+                await env.wait_idle(4000)
+                await self.expect_records(f"page_{DEVICE_LABELS[device]}_{batch // 6}",
+                                          expected)
 
         # Access faults from an error on a PTE read, at each level
-        expected = []
         for device in (DISPLAY, CAMERA):
             for level in (2, 1, 0):
+                expected = []
                 for write, prot, cause in ((False, 0b010, 5), (True, 0b010, 7),
                                            (False, PROT_FETCH, 1)):
                     vaddr = self.page(device, USER_RX | PTE_W)
@@ -577,16 +580,18 @@ class FaultTest(DeviceSetup):
                     env.pte_memory.error_words.add(address)
                     issue(env, device, write, vaddr, 1, ident=3, prot=prot)
                     expected.append(cause)
-        await env.wait_idle(6000)
-        await self.expect_records("access", expected)
+                await env.wait_idle(2000)
+                await self.expect_records(f"access_{DEVICE_LABELS[device]}_level{level}",
+                                          expected)
 
         # Errors among other IDs and the same ID, and between downstream bursts
         env.set_backpressure(down_valid_gap=0.3, down_ready_low=0.2, up_ready_low=0.2)
-        expected = []
         for device in (DISPLAY, CAMERA):
+            expected = []
             good = self.fresh_page(device, pages=4)
             bad = self.layout.region()
             self.layout.fill_pattern(self.layout.paddr(self.pscids[device], good), 4 * FRAME)
+            self.expect_pattern(self.layout)
             for index in range(settings["mixed_bursts"]):
                 write = bool(index % 2) and device == CAMERA
                 if index % 3 == 2:
@@ -595,10 +600,9 @@ class FaultTest(DeviceSetup):
                     expected.append(15 if write else 13)
                 else:
                     issue(env, device, write, good + 128 * index, 15, ident=rng.choice((1, 2, 3)))
-        self.expect_pattern(self.layout)
-        await env.wait_idle(settings["limit"])
+            await env.wait_idle(settings["limit"])
+            await self.expect_records(f"mixed_ids_{DEVICE_LABELS[device]}", expected)
         env.set_backpressure()
-        await self.expect_records("mixed_ids", expected)
 
         # Downstream SLVERR and DECERR pass through with no record
         for device in (DISPLAY, CAMERA):
@@ -859,43 +863,46 @@ class RandomTest(DeviceSetup):
                 break
 
     def build_space(self, device: int):
+        """Pages that allow every access, and pages that fault for some or every access."""
         settings = self.settings
         layout = self.layout
         pscid = self.pscids[device]
         region = layout.region()
         rng = self.rng
         user_ro = PTE_V | PTE_R | PTE_U | PTE_A | PTE_D
-        choices = [USER_RW] * 6 + [user_ro, USER_RX, SUPER_RW, USER_RW & ~PTE_A,
-                                   USER_RW & ~PTE_D]
-        pool = []
+        partial = [user_ro, USER_RX, SUPER_RW, USER_RW & ~PTE_A, USER_RW & ~PTE_D]
+        good, bad = [], []
         for page in range(settings["pages"]):
             vaddr = region + page * FRAME
-            if rng.random() < settings["holes"]:
-                pool.append(vaddr)
+            if page % 6 == 5:
+                if rng.random() < 0.5:
+                    layout.map_pages(pscid, vaddr, 1, rng.choice(partial))
+                bad.append(vaddr)
                 continue
-            layout.map_pages(pscid, vaddr, 1, rng.choice(choices))
-            pool.append(vaddr)
+            layout.map_pages(pscid, vaddr, 1, USER_RW | PTE_X)
+            good.append(vaddr)
             self.remappable.append((device, vaddr))
         napot = region + (1 << 21)
-        layout.map_napot(pscid, napot)
-        pool += [napot + page * FRAME for page in rng.sample(range(16), 4)]
+        layout.map_napot(pscid, napot, USER_RW | PTE_X)
+        good += [napot + page * FRAME for page in rng.sample(range(16), 4)]
         mega = region + (4 << 21)
         paddr = layout.frames(512, align=1 << 21)
-        self.env.tables.map(pscid, mega, paddr, "2m", USER_RW)
-        pool += [mega + rng.randrange(512) * FRAME for _ in range(4)]
+        self.env.tables.map(pscid, mega, paddr, "2m", USER_RW | PTE_X)
+        good += [mega + rng.randrange(512) * FRAME for _ in range(4)]
         broken = region + (8 << 21)
         layout.map_pages(pscid, broken, 1, USER_RW)
         self.env.pte_memory.error_words.add(
             self.env.tables.pte_address(pscid, broken, 0, False))
-        pool.append(broken)
-        return pool
+        bad.append(broken)
+        return good, bad
 
-    def random_burst(self, device: int, pool: List[int]):
+    def random_burst(self, device: int, pools):
         rng = self.rng
         settings = self.settings
         write = rng.random() < settings["write_share"] and not (
             device == DISPLAY and rng.random() < 0.5)
-        page = rng.choice(pool)
+        good, bad = pools
+        page = rng.choice(bad if rng.random() < settings["fault_share"] else good)
         size = 3 if rng.random() < 0.7 else rng.randrange(3)
         roll = rng.random()
         if roll < settings["fixed_share"]:
@@ -921,12 +928,12 @@ class RandomTest(DeviceSetup):
         return self.env.masters[device].read(vaddr, length, size=size, ident=ident,
                                              burst=burst, prot=prot)
 
-    async def traffic(self, device: int, pool: List[int], count: int):
+    async def traffic(self, device: int, pools, count: int):
         master = self.env.masters[device]
         for _ in range(count):
             while len(master.sent[False]) + len(master.writes_aw) >= 4:
                 await self.env.wait_cycles(1)
-            self.random_burst(device, pool)
+            self.random_burst(device, pools)
             await self.env.wait_cycles(self.rng.randrange(3))
 
     async def events(self, rounds_done):
