@@ -81,6 +81,8 @@ The scoreboard checks:
   on the channel is issued before it, and that no error R beat falls inside a downstream burst
 - fault records read through the registers against the error transactions, in channel order
 - PTE reads as single-beat 8-byte reads, ARPROT and ARCACHE 0, one outstanding per ID
+- DEV0_BUSY and DEV1_BUSY in every STATUS read against the open transactions, where none
+  opened or closed within a cycle of the setup phase
 - that no handshake output is high while ``rst_n`` is low, and that every transaction is
   answered exactly once
 

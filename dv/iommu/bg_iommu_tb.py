@@ -559,6 +559,23 @@ class IommuEnv(uvm_env):
             self.scoreboard.error(f"cycle {cycle}: {high} high with rst_n low")
         self.reset_output_errors += bool(high)
 
+    def check_device_busy(self, status: int, cycle: int):
+        """DEVn_BUSY against the open transactions. Read data is sampled in the setup phase,
+        and a transaction that opened or closed within a cycle of it may count either way."""
+        setup = cycle - 1
+        for device in range(NUM_DEVICES):
+            spans = [(txn.accept, txn.completed) for write in (False, True)
+                     for txn in self.scoreboard.txns[(device, write)]]
+            busy = any(accept < setup - 1 and (done is None or done > setup + 1)
+                       for accept, done in spans)
+            idle = not any(accept <= setup + 1 and (done is None or done >= setup - 1)
+                           for accept, done in spans)
+            seen = status >> (iommu.STATUS_DEV_BUSY + device) & 1
+            if (busy and not seen) or (idle and seen):
+                self.scoreboard.error(f"cycle {cycle}: STATUS reads DEV{device}_BUSY {seen} "
+                                      f"with the {DEVICE_NAMES[device]} "
+                                      f"{'busy' if busy else 'idle'}")
+
     def check_pte_port(self, cycle: int):
         """Single-beat 8-byte reads, ARPROT and ARCACHE 0, one read outstanding per ID."""
         pte = self.ports["pte_axi"]
@@ -586,9 +603,11 @@ class IommuEnv(uvm_env):
             address = int(dut.paddr.value)
             if int(dut.pwrite.value):
                 self.model.register_write(cycle, address, int(dut.pwdata.value))
-            elif address == iommu.REG_STATUS and not \
-                    int(dut.prdata.value) & iommu.STATUS_CMD_BUSY:
-                self.model.command_idle(cycle)
+            elif address == iommu.REG_STATUS:
+                status = int(dut.prdata.value)
+                if not status & iommu.STATUS_CMD_BUSY:
+                    self.model.command_idle(cycle)
+                self.check_device_busy(status, cycle)
             if int(dut.pslverr.value):
                 sb.error(f"cycle {cycle}: PSLVERR on {address:#x}")
         if int(dut.irq.value):

@@ -49,6 +49,7 @@ DEV_CTX_HI = 0x8
 
 STATUS_CMD_BUSY = 1 << 0
 STATUS_CMD_ERROR = 1 << 1
+STATUS_DEV_BUSY = 2     # bit of device 0, device 1 above it
 IRQ_FQ_NOT_EMPTY = 1 << 0
 IRQ_FQ_OVERFLOW = 1 << 1
 IRQ_CMD_DONE = 1 << 2
