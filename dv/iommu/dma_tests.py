@@ -825,7 +825,11 @@ class ContextChangeTest(DeviceSetup):
         metric("context_camera_reads_shared_pscid", camera.sent)
         metric("context_camera_errors", sum(1 for txn in sb.txns[(CAMERA, False)]
                                             if txn.outcome and txn.outcome.error))
-        await self.check_fault_queue_empty("context")
+        records, _ = await self.check_fault_queue_empty("context")
+        causes = {record.cause for record in records}
+        if causes - {CAUSE_DISALLOWED}:
+            self.error(f"context: fault causes {causes}, only 256 of the camera's Off periods "
+                       f"expected")
 
 
 # RANDOM
