@@ -1,0 +1,6 @@
+rtl/iommu/check/bg_iommu_regs_checker.sv
+rtl/iommu/check/bg_iommu_regs_bind.sv
+rtl/iommu/check/bg_iommu_cmd_checker.sv
+rtl/iommu/check/bg_iommu_cmd_bind.sv
+rtl/iommu/check/bg_iommu_faultq_checker.sv
+rtl/iommu/check/bg_iommu_faultq_bind.sv

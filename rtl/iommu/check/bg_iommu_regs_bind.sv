@@ -1,0 +1,21 @@
+bind bg_iommu_regs bg_iommu_regs_checker u_regs_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .psel             (psel),
+    .penable          (penable),
+    .pwrite           (pwrite),
+    .paddr            (paddr),
+    .pwdata           (pwdata),
+    .pready           (pready),
+    .prdata           (prdata),
+    .pslverr          (pslverr),
+    .closed           (closed),
+    .fq_pop           (fq_pop),
+    .fq_overflow_clear(fq_overflow_clear),
+    .cmd_start        (cmd_start),
+    .cmd_busy         (cmd_busy),
+    .cmd_error        (cmd_error_q),
+    .irq_status       (irq_status),
+    .irq_enable       (irq_enable_q),
+    .irq              (irq)
+);
