@@ -43,6 +43,22 @@ UNIT_SOURCES = {
         "rtl/check/bg_axi_rd_bind.sv",
         "dv/unit/ptw/bg_ptw_tb.sv",
     ],
+    "iommu_regs": [
+        "rtl/bg_pkg.sv",
+        "rtl/iommu/bg_iommu_pkg.sv",
+        "rtl/iommu/bg_iommu_drain_if.sv",
+        "rtl/iommu/bg_iommu_fault_if.sv",
+        "rtl/iommu/bg_iommu_regs.sv",
+        "rtl/iommu/bg_iommu_cmd.sv",
+        "rtl/iommu/bg_iommu_faultq.sv",
+        "rtl/iommu/check/bg_iommu_regs_checker.sv",
+        "rtl/iommu/check/bg_iommu_regs_bind.sv",
+        "rtl/iommu/check/bg_iommu_cmd_checker.sv",
+        "rtl/iommu/check/bg_iommu_cmd_bind.sv",
+        "rtl/iommu/check/bg_iommu_faultq_checker.sv",
+        "rtl/iommu/check/bg_iommu_faultq_bind.sv",
+        "dv/iommu/unit/regs/bg_iommu_regs_tb.sv",
+    ],
 }
 
 BUILD_PARAMETERS = {
