@@ -11,6 +11,7 @@ bind bg_iommu_cmd bg_iommu_cmd_checker u_cmd_checker (
     .fence_done     (fence_done),
     .drain_start    ({drain[3].start, drain[2].start, drain[1].start, drain[0].start}),
     .old_zero       (old_zero),
+    .draining       (state_q == CMD_DRAIN),
     .busy           (busy),
     .done           (done)
 );

@@ -15,6 +15,7 @@ module bg_iommu_cmd_checker
     input logic                    fence_done,
     input logic [NUM_CHANNELS-1:0] drain_start,
     input logic [NUM_CHANNELS-1:0] old_zero,
+    input logic                    draining,         // the core's done seen, waiting for old_zero
     input logic                    busy,
     input logic                    done
 );
@@ -82,6 +83,10 @@ module bg_iommu_cmd_checker
       assert (!start || !busy);
       assert (!past_valid_q || (busy == ((past_busy_q && !done) || past_start_q)));
       assert (!fence_valid || (busy && !accepted_q));
+      assert (!busy || fence_valid || accepted_q);
+      assert (!core_done_q || accepted_q);
+      assert (busy || (accepted_q == core_done_q));
+      assert (draining == (busy && core_done_q));
       assert (!past_start_q || fence_valid);
       assert (!past_waiting_q || (fence_valid && (operands == past_operands_q)));
       assert (drain_start == {NUM_CHANNELS{core_done}});
@@ -112,6 +117,15 @@ module bg_iommu_cmd_checker
 
   one_fence_per_command :
   assert property (fence_valid |-> busy && !accepted_q);
+
+  fence_taken_before_wait :
+  assert property (busy && !fence_valid |-> accepted_q);
+
+  idle_after_whole_command :
+  assert property (!busy |-> accepted_q == core_done_q);
+
+  drain_after_core_done :
+  assert property (draining == (busy && core_done_q));
 
   fence_held_until_ready :
   assert property (past_waiting_q |-> fence_valid && operands == past_operands_q);

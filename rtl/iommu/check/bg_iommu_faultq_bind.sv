@@ -9,6 +9,7 @@ bind bg_iommu_faultq bg_iommu_faultq_checker #(
     .overflow_clear(overflow_clear),
     .head_valid    (head_valid),
     .head          (head),
+    .stored        (record_q),
     .count         (count),
     .overflow      (overflow)
 );

@@ -12,6 +12,7 @@ module bg_iommu_faultq_checker
     input logic                               overflow_clear,
     input logic                               head_valid,
     input fault_record_t                      head,
+    input fault_record_t                      stored        [       DEPTH],  // slot 0 is the head
     input logic          [FQ_COUNT_WIDTH-1:0] count,
     input logic                               overflow
 );
@@ -22,21 +23,23 @@ module bg_iommu_faultq_checker
   typedef logic [INDEX_WIDTH-1:0] index_t;
 
   // A circular shadow of the queue, kept apart from the design's own storage.
-  fault_record_t                    shadow_q        [DEPTH];
-  index_t                           shadow_head_q;
-  count_t                           shadow_count_q;
+  fault_record_t shadow_q[DEPTH];
+  index_t shadow_head_q;
+  count_t shadow_count_q;
 
-  logic                             removed;
-  count_t                           room;
-  count_t                           taken;
-  logic                             dropped;
-  index_t        [NUM_CHANNELS-1:0] write_index;
-  logic          [NUM_CHANNELS-1:0] write_enable;
+  logic removed;
+  count_t room;
+  count_t taken;
+  logic dropped;
+  index_t [NUM_CHANNELS-1:0] write_index;
+  logic [NUM_CHANNELS-1:0] write_enable;
 
-  logic                             past_valid_q;
-  logic                             past_dropped_q;
-  logic                             past_overflow_q;
-  logic                             past_clear_q;
+  logic [DEPTH-1:0] stored_match;  // every slot below the count holds the shadow's record
+
+  logic past_valid_q;
+  logic past_dropped_q;
+  logic past_overflow_q;
+  logic past_clear_q;
 
   function automatic index_t wrap(int unsigned position);
     return index_t'(position % DEPTH);
@@ -54,6 +57,14 @@ module bg_iommu_faultq_checker
       dropped               = dropped || (arrival_valid[channel] && (taken >= room));
       taken                 = taken + count_t'(write_enable[channel]);
     end
+  end
+
+  for (genvar slot = 0; slot < DEPTH; slot++) begin : g_stored
+    index_t shadow_slot;
+
+    assign shadow_slot = wrap(int'(shadow_head_q) + slot);
+    assign stored_match[slot] = (count_t'(slot) >= shadow_count_q) ||
+        (stored[slot] == shadow_q[shadow_slot]);
   end
 
   // SHADOW QUEUE
@@ -88,6 +99,7 @@ module bg_iommu_faultq_checker
       assert (count == shadow_count_q);
       assert (head_valid == (count != '0));
       assert (!head_valid || (head == shadow_q[shadow_head_q]));
+      assert (&stored_match);
       assert (!past_dropped_q || overflow);
       assert (!(overflow && !past_overflow_q) || past_dropped_q);
       assert (!(past_valid_q && past_overflow_q && !past_clear_q) || overflow);
@@ -116,6 +128,9 @@ module bg_iommu_faultq_checker
   // ORDER
   head_is_oldest :
   assert property (head_valid |-> head == shadow_q[shadow_head_q]);
+
+  records_in_arrival_order :
+  assert property (&stored_match);
 
   // OVERFLOW
   overflow_on_drop :
