@@ -187,7 +187,8 @@ class RegsModel:
                 else:
                     dropped = True
                     self.records_dropped += 1
-        clear = write and ((addr == IRQ_STATUS and data & 2) or (addr == FQ_STATUS and data & 0x100))
+        clear = write and ((addr == IRQ_STATUS and data & 2) or
+                           (addr == FQ_STATUS and data & 0x100))
         self.overflow = int((self.overflow and not clear) or dropped)
 
         # Sticky bits: a set in the cycle of a clear wins.
