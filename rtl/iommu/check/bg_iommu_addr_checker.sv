@@ -116,9 +116,10 @@ module bg_iommu_addr_checker
   assign error_held = !previous_error_wait_q ||
       (err_valid && (err_id == previous_err_id_q) && (err_len == previous_err_len_q));
 
-  // With older transactions open, only older entries may leave the channel.
-  assign new_leaves = (old_open_q != '0) && (old_waiting_q == '0) && issue;
-  assign new_handed_off = (old_open_q != '0) && (old_waiting_q == '0) && err_valid;
+  // With older transactions open, only older entries may leave the channel. In cycle D every
+  // entry still in the channel is older than the new command, whatever the previous one left.
+  assign new_leaves = !drain_start && (old_open_q != '0) && (old_waiting_q == '0) && issue;
+  assign new_handed_off = !drain_start && (old_open_q != '0) && (old_waiting_q == '0) && err_valid;
 
 `ifndef FORMAL
 

@@ -421,7 +421,10 @@ class Harness:
         while self.pending or self.current is not None or self.model.open_count or \
                 self.fence_plan or self.model.hold:
             await self.cycle()
-            assert self.cycle_count - start < limit, "watchdog: channel did not drain"
+            assert self.cycle_count - start < limit, (
+                f"watchdog: channel did not drain: open {self.model.open_count} hold "
+                f"{self.model.hold} old {self.model.old_left} queue {len(self.model.queue)} "
+                f"issued {self.issued} plan {self.fence_plan} pending {len(self.pending)}")
         for _ in range(4):
             await self.cycle()
 
@@ -613,6 +616,31 @@ async def drain_take_in_every_cycle(dut):
         assert harness.drain_ends, "drain never ended"
         dut.rst_n.value = 0
         await RisingEdge(dut.clk)
+
+
+@cocotb.test()
+async def command_during_hold(dut):
+    """A second command done while the first one's older transactions are still open, with a
+    take into the empty queue in its cycle D. That take is older than the second command, so
+    it goes out in the same cycle."""
+    start_clock(dut)
+    harness = _harness(dut, delays=((1, 1, 1),), complete_delay=(40, 50))
+    await harness.reset()
+    for index in range(4):
+        harness.send(Request(index, (index + 1) << 12))
+    await harness.run_cycles(10)
+    harness.plan_command(10, 12)
+    await harness.run_cycles(14)
+    assert not harness.model.queue and harness.model.hold
+    harness.plan_command(harness.cycle_count, 25)
+    harness.send(Request(9, 0x9000))
+    await harness.cycle()
+    index = len(harness.accepted) - 1
+    assert harness.accept_cycle[index] == 24
+    await harness.run_until_idle()
+    harness.check_end()
+    assert harness.take_cycle[index] == 25 and harness.issue_cycle[index] == 25
+    assert len(harness.drain_starts) == 2
 
 
 # RANDOM TESTS
