@@ -64,7 +64,8 @@ module bg_iommu_addr
   localparam int unsigned FIFO_DEPTH = 2;  // beside the core's port queue
   localparam int unsigned QUEUE_DEPTH = 2;
   localparam int unsigned FILL_WIDTH = $clog2(FIFO_DEPTH + 1);
-  localparam int unsigned SPAN_WIDTH = AXI_LEN_WIDTH + 1 + 7;  // (len + 1) << size
+  localparam int unsigned SIZE_SHIFT_MAX = 7;  // AxSIZE of 128 bytes
+  localparam int unsigned SPAN_WIDTH = AXI_LEN_WIDTH + 1 + SIZE_SHIFT_MAX;  // (len + 1) << size
   localparam int unsigned END_WIDTH = SPAN_WIDTH + 1;
 
   // Upstream fields that wait beside the core's translation

@@ -720,9 +720,15 @@ async def reset_in_traffic(dut):
         dropped = harness.pending
         harness.pending = []
         await harness.apply_reset(2 + round_index)
+        # In odd rounds the core is ready at once, so the first request is taken in the first
+        # cycle after reset.
+        harness.core.ready_q = round_index % 2 == 1
         harness.pending = dropped
         harness.current = harness.pending.pop(0)
         await harness.cycle()
+        assert harness.accepted[-1].index == len(harness.accepted) - 1
+        if round_index % 2 == 1:
+            assert harness.accept_cycle[-1] == harness.cycle_count - 1
     harness.command_rate = 0.0
     await harness.run_until_idle()
     harness.check_end()
