@@ -8,8 +8,8 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 from addr_model import (BURST_FIXED, BURST_INCR, BURST_WRAP, CAUSE_DISALLOWED,
                         CAUSE_TYPE_DISALLOWED, FAULT_ACCESS, FAULT_NONE, FAULT_PAGE, MAX_OPEN,
-                        MODE_BARE, MODE_OFF, MODE_RESERVED, MODE_SV39, PRIV_M, PRIV_S, PRIV_U,
-                        ChannelModel, Config, Inputs, Request, fault_cause, acceptance_check)
+                        MODE_BARE, MODE_OFF, MODE_RESERVED, MODE_SV39, PRIV_M, ChannelModel,
+                        Config, Inputs, Request, acceptance_check, fault_cause)
 
 IS_WRITE = os.environ.get("ADDR_IS_WRITE", "0") == "1"
 DEVICE = int(os.environ.get("ADDR_DEVICE", "0"))
@@ -154,6 +154,9 @@ class Harness:
         self.command_rate = 0.0
         self.overlap_rate = 0.0
         self.hold_takes = 0
+        self.max_open = 0
+        self.reset_base = 0  # first index accepted after the latest reset
+        self.core_base = 0  # core request count at that reset
 
     # SETUP
     async def reset(self, cycles=4):
@@ -197,7 +200,8 @@ class Harness:
 
     def random_request(self, page_end_rate=0.2):
         rng = self.rng
-        page = rng.choice([rng.getrandbits(27), rng.randint(0, 15), (1 << 27) - 1 - rng.randint(0, 3)])
+        page = rng.choice([rng.getrandbits(27), rng.randint(0, 15),
+                           (1 << 27) - 1 - rng.randint(0, 3)])
         size = rng.choice([0, 1, 2, 3, 3, 3])
         length = rng.choice([0, 0, 1, 3, 7, 15, rng.randint(0, 255)])
         if rng.random() < page_end_rate:
@@ -262,6 +266,7 @@ class Harness:
         await ReadOnly()
         expected, events = self.model.evaluate(inputs)
         self._compare(expected)
+        self.max_open = max(self.max_open, self.model.open_count)
 
         await RisingEdge(dut.clk)
         self._advance(inputs, expected, events, complete_index, fence_accept)
@@ -452,10 +457,7 @@ class Harness:
 
 
 def _harness(dut, **kwargs):
-    harness = Harness(dut, **kwargs)
-    harness.core_base = 0
-    harness.reset_base = 0
-    return harness
+    return Harness(dut, **kwargs)
 
 
 def start_clock(dut):
@@ -471,7 +473,8 @@ async def latency_and_rate(dut):
     harness = _harness(dut, delays=((1, 1, 1),))
     await harness.reset()
     for _ in range(24):
-        harness.send(Request(id=harness.rng.getrandbits(4), addr=harness.rng.getrandbits(27) << 12))
+        harness.send(Request(id=harness.rng.getrandbits(4),
+                             addr=harness.rng.getrandbits(27) << 12))
     await harness.run_until_idle()
     harness.check_end()
     latencies = {harness.first_valid_cycle[i] - harness.accept_cycle[i]
@@ -601,16 +604,17 @@ async def drain_with_queued_old(dut):
 
 @cocotb.test()
 async def drain_take_in_every_cycle(dut):
-    """A take in the cycle of D and in each cycle around it, with downstream ready low, so the
-    older side includes exactly what was taken up to D."""
+    """A take in the cycle of D and in each cycle around it, with downstream ready low and the
+    fence accepted one to four cycles before D, so the older side includes exactly what was
+    taken up to D."""
     start_clock(dut)
-    for offset in range(-2, 5):
+    for gap, offset in [(gap, offset) for gap in (1, 4) for offset in range(-2, 5)]:
         harness = _harness(dut, seed=20 + offset, delays=((1, 1, 1),), complete_delay=(2, 9))
         await harness.reset()
         harness.ready_script = lambda cycle: cycle >= 16 or cycle < 6
         for index in range(10):
             harness.send(Request(index, (index + 1) << 12))
-        harness.plan_command(6 + offset - 1, 6 + offset)
+        harness.plan_command(6 + offset - gap, 6 + offset)
         await harness.run_until_idle()
         harness.check_end()
         assert harness.drain_ends, "drain never ended"
@@ -641,6 +645,22 @@ async def command_during_hold(dut):
     harness.check_end()
     assert harness.take_cycle[index] == 25 and harness.issue_cycle[index] == 25
     assert len(harness.drain_starts) == 2
+
+
+@cocotb.test()
+async def open_limit(dut):
+    """The channel holds at most MAX_OPEN transactions, and AxREADY stays low at the limit
+    until one completes."""
+    start_clock(dut)
+    harness = _harness(dut, delays=((1, 1, 1),), complete_delay=(60, 60))
+    await harness.reset()
+    for index in range(MAX_OPEN + 4):
+        harness.send(Request(index % 16, (index + 1) << 12))
+    await harness.run_until_idle()
+    harness.check_end()
+    assert harness.max_open == MAX_OPEN
+    first_complete = min(harness.completed.values())
+    assert harness.accept_cycle[MAX_OPEN] > first_complete
 
 
 # RANDOM TESTS
@@ -692,13 +712,14 @@ async def random_traffic(dut):
         dict(ready_rate=0.8, gap_rate=0.5, fault_rate=0.1, error_delay=(1, 20),
              delays=((3, 1, 1), (2, 3, 3), (1, 20, 70)), rates=dict(command=0.02, overlap=0.3)),
     ]
-    totals = dict(issued=0, errors=0, drains=0, hold_takes=0)
+    totals = dict(issued=0, errors=0, drains=0, hold_takes=0, max_open=0)
     for seed, mix in enumerate(mixes):
         harness = await random_run(dut, seed + 100, 1500, **mix)
         totals["issued"] += len(harness.issue_cycle)
         totals["errors"] += len(harness.err_handoffs)
         totals["drains"] += len(harness.drain_ends)
         totals["hold_takes"] += harness.hold_takes
+        totals["max_open"] = max(totals["max_open"], harness.max_open)
         dut.rst_n.value = 0
         await RisingEdge(dut.clk)
     dut._log.info("random totals %s", totals)
