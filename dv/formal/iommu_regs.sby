@@ -24,4 +24,4 @@ rtl/iommu/check/bg_iommu_cmd_bind.sv
 rtl/iommu/check/bg_iommu_faultq_checker.sv
 rtl/iommu/check/bg_iommu_faultq_bind.sv
 dv/iommu/unit/regs/bg_iommu_regs_tb.sv
-dv/iommu/formal/bg_iommu_regs_formal.sv
+dv/formal/bg_iommu_regs_formal.sv
