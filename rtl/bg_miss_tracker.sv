@@ -2,7 +2,8 @@
 module bg_miss_tracker
   import bg_pkg::*;
 #(
-    parameter int unsigned NUM_WALKERS = 2
+    parameter int unsigned NUM_WALKERS = 2,
+    parameter bit WALKER_PER_HART = 1'b0  // walker d serves only the ports of hart d
 ) (
     input logic                                  clk,
     input logic                                  rst_n,
@@ -20,6 +21,10 @@ module bg_miss_tracker
 
   typedef logic [WALKER_INDEX_WIDTH-1:0] walker_index_t;
   typedef logic [COUNT_WIDTH-1:0] count_t;
+
+  if (WALKER_PER_HART && (NUM_WALKERS != NUM_HARTS)) begin : g_bad_walkers
+    $error("bg_miss_tracker: WALKER_PER_HART needs one walker per hart");
+  end
 
   typedef enum logic [1:0] {
     SLOT_IDLE   = 2'd0,  // asks for a lookup while the port has a pending entry
@@ -115,7 +120,10 @@ module bg_miss_tracker
   logic          [     NUM_WALKERS-1:0]                  walker_free;
   logic          [     NUM_WALKERS-1:0]                  result_ready;
   count_t                                                free_count;
+  count_t                                                own_free_count [  NUM_PORTS];
   walker_index_t                                         first_free;
+  walker_index_t [       NUM_PORTS-1:0]                  own_walker;
+  walker_index_t                                         start_walker;
 
   // PROBE SLOT
   logic                                                  probe_allowed;
@@ -247,15 +255,25 @@ module bg_miss_tracker
     always_comb begin
       older_count[port] = '0;
       for (int other = 0; other < NUM_PORTS; other++) begin
-        if (other != port && queued_q[other] && (!queued_q[port] || older_q[other][port])) begin
+        if (other != port && queued_q[other] && (!queued_q[port] || older_q[other][port]) &&
+            (!WALKER_PER_HART || (slot_hart[other] == slot_hart[port]))) begin
           older_count[port] = older_count[port] + 1'b1;
         end
       end
     end
 
+    // Walker a start of this slot takes
+    if (WALKER_PER_HART) begin : g_own_walker
+      assign own_walker[port] = walker_index_t'(HART);
+      assign own_free_count[port] = count_t'(walker_free[HART]);
+    end else begin : g_any_walker
+      assign own_walker[port] = first_free;
+      assign own_free_count[port] = free_count;
+    end
+
     // Each slot queued ahead keeps one free walker for itself.
     assign start_allowed[port] = !fence_running && !match_any[port] &&
-        (older_count[port] < free_count);
+        (older_count[port] < own_free_count[port]);
 
     // A result with the slot's key is taken even on a hit, which keeps the shared-TLB compare
     // out of the fill select.
@@ -299,7 +317,7 @@ module bg_miss_tracker
               slot_walker_q[port] <= match_walker[port];
             end else if (start_now[port]) begin
               slot_state_q[port]  <= SLOT_WALK;
-              slot_walker_q[port] <= first_free;
+              slot_walker_q[port] <= own_walker[port];
             end else if (wait_now[port]) begin
               slot_state_q[port] <= SLOT_WAIT;
             end else begin
@@ -380,9 +398,11 @@ module bg_miss_tracker
     end
   end
 
+  assign start_walker = WALKER_PER_HART ? walker_index_t'(probe_hart) : first_free;
+
   always_comb begin
     walk_start = '0;
-    walk_start[first_free] = start_request;
+    walk_start[start_walker] = start_request;
   end
 
   always_ff @(posedge clk) begin

@@ -2,16 +2,17 @@
 module bg_miss_tracker_formal
   import bg_pkg::*;
 #(
-    parameter int unsigned NUM_WALKERS   = 2,
-    parameter bit          CHECK_BOUNDS  = 1'b0,
-    parameter int unsigned GRANT_BOUND   = 4,
-    parameter int unsigned WALK_BOUND    = 8,
-    parameter int unsigned RELEASE_BOUND = 4,
-    parameter int unsigned FENCE_BOUND   = 8,
-    parameter int unsigned FRESH_BOUND   = 8,
-    parameter int unsigned QUEUE_STARTS  = 4,
-    parameter int unsigned FREE_TOTAL    = 64,
-    parameter bit          LOOKUP_LEMMAS = 1'b0
+    parameter int unsigned NUM_WALKERS     = 2,
+    parameter bit          WALKER_PER_HART = 1'b0,
+    parameter bit          CHECK_BOUNDS    = 1'b0,
+    parameter int unsigned GRANT_BOUND     = 4,
+    parameter int unsigned WALK_BOUND      = 8,
+    parameter int unsigned RELEASE_BOUND   = 4,
+    parameter int unsigned FENCE_BOUND     = 8,
+    parameter int unsigned FRESH_BOUND     = 8,
+    parameter int unsigned QUEUE_STARTS    = 4,
+    parameter int unsigned FREE_TOTAL      = 64,
+    parameter bit          LOOKUP_LEMMAS   = 1'b0
 ) (
     input logic                                     clk,
     input logic                                     rst_n,
@@ -195,7 +196,8 @@ module bg_miss_tracker_formal
   assign inval_bus.stlb_done = '0;
 
   bg_miss_tracker #(
-      .NUM_WALKERS(NUM_WALKERS)
+      .NUM_WALKERS    (NUM_WALKERS),
+      .WALKER_PER_HART(WALKER_PER_HART)
   ) u_miss_tracker (
       .clk     (clk),
       .rst_n   (rst_n),

@@ -1,6 +1,7 @@
 // Binds the miss tracker checker.
 bind bg_miss_tracker bg_miss_tracker_checker #(
-    .NUM_WALKERS(NUM_WALKERS)
+    .NUM_WALKERS    (NUM_WALKERS),
+    .WALKER_PER_HART(WALKER_PER_HART)
 ) u_miss_tracker_checker (
     .clk           (clk),
     .rst_n         (rst_n),

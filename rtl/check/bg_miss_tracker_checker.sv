@@ -3,6 +3,7 @@ module bg_miss_tracker_checker
   import bg_pkg::*;
 #(
     parameter int unsigned NUM_WALKERS = 2,
+    parameter bit WALKER_PER_HART = 1'b0,
     localparam int unsigned WALKER_INDEX_WIDTH = (NUM_WALKERS > 1) ? $clog2(NUM_WALKERS) : 1
 ) (
     input logic                                                   clk,
@@ -46,6 +47,8 @@ module bg_miss_tracker_checker
   logic [  NUM_PORTS-1:0]      third_lookup;
   logic                        start_duplicate;
   logic [  NUM_PORTS-1:0]      take_unready;
+  logic [  NUM_PORTS-1:0]      tied_start_elsewhere;  // started on another hart's walker
+  logic [  NUM_PORTS-1:0]      tied_start_busy;  // started while the own walker is busy
 
   assign accept_any = |fence_accept;
 
@@ -98,13 +101,26 @@ module bg_miss_tracker_checker
     end
   end
 
+  function automatic int unsigned start_target(int unsigned port);
+    return WALKER_PER_HART ? port / 2 : int'(first_free);
+  endfunction
+
+  // TIED WALKERS
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      tied_start_elsewhere[port] = WALKER_PER_HART && start_now[port] &&
+          !walk_start[start_target(port)];
+      tied_start_busy[port] = WALKER_PER_HART && start_now[port] && walk_busy[start_target(port)];
+    end
+  end
+
   // A started walk carries exactly the slot that started it.
   always_comb begin
     for (int walker = 0; walker < NUM_WALKERS; walker++) begin
       int unsigned starters;
       starters = 0;
       for (int port = 0; port < NUM_PORTS; port++) begin
-        if (start_now[port] && (int'(first_free) == walker)) starters++;
+        if (start_now[port] && (int'(start_target(port)) == walker)) starters++;
       end
       started_alone[walker] = !walk_start[walker] || (starters == 1);
     end
@@ -118,6 +134,7 @@ module bg_miss_tracker_checker
   logic [NUM_PORTS-1:0]                         stay_attached_q;
   logic [NUM_PORTS-1:0]                         detach_q;
   logic [NUM_PORTS-1:0][WALKER_INDEX_WIDTH-1:0] held_walker_q;
+  logic [NUM_PORTS-1:0]                         tied_started_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -126,6 +143,7 @@ module bg_miss_tracker_checker
       stay_attached_q <= '0;
       detach_q        <= '0;
       held_walker_q   <= '0;
+      tied_started_q  <= '0;
     end else begin
       past_valid_q   <= 1'b1;
       lookup_grant_q <= lookup_grant;
@@ -134,6 +152,7 @@ module bg_miss_tracker_checker
             !accept_any;
         detach_q[port] <= slot_attached[port] && accept_any;
         held_walker_q[port] <= slot_walker[port];
+        tied_started_q[port] <= WALKER_PER_HART && start_now[port];
       end
     end
   end
@@ -157,6 +176,8 @@ module bg_miss_tracker_checker
       two_lookups : assert (third_lookup == '0);
       assert (!start_duplicate);
       assert (take_unready == '0);
+      assert (tied_start_elsewhere == '0);
+      assert (tied_start_busy == '0);
       for (int port = 0; port < NUM_PORTS; port++) begin
         assert (!slot_attached[port] || walk_active[slot_walker[port]]);
         assert (!slot_attached[port] || walk_busy[slot_walker[port]]);
@@ -171,6 +192,7 @@ module bg_miss_tracker_checker
           assert (!stay_attached_q[port] ||
                   (slot_attached[port] && (slot_walker[port] == held_walker_q[port])));
           assert (!detach_q[port] || !slot_attached[port]);
+          assert (!tied_started_q[port] || (int'(slot_walker[port]) == start_target(port)));
         end
       end
     end
@@ -258,6 +280,20 @@ module bg_miss_tracker_checker
 
     a_take_ready_result :
     assert property (@(posedge clk) disable iff (!rst_n || ($time == 0)) !take_unready[port]);
+
+    // TIED WALKERS
+    a_tied_start_own_walker :
+    assert property (@(posedge clk) disable iff (!rst_n || ($time == 0))
+        !tied_start_elsewhere[port]);
+
+    a_tied_start_walker_free :
+    assert property (@(posedge clk) disable iff (!rst_n || ($time == 0)) !tied_start_busy[port]);
+
+    if (WALKER_PER_HART) begin : g_tied
+      a_tied_slot_walker :
+      assert property (@(posedge clk) disable iff (!rst_n || ($time == 0))
+          start_now[port] |=> int'(slot_walker[port]) == port / 2);
+    end
 
     // FILL
     a_no_fill_on_accept :
