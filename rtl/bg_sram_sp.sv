@@ -14,8 +14,23 @@ module bg_sram_sp #(
 
 `ifdef BG_ASAP7
 
-  // MACRO TILING
-  if (DEPTH == 128) begin : g_fakeram7_128x64
+  // FLOPS OR MACRO TILING
+  // The flow refuses memories over 4,096 bits, so only arrays within that limit stay as flops.
+  localparam int unsigned FLOP_BITS_MAX = 4096;
+
+  if (DEPTH * WIDTH <= FLOP_BITS_MAX) begin : g_flops
+    logic [WIDTH-1:0] memory[DEPTH];
+
+    always_ff @(posedge clk) begin
+      if (enable) begin
+        if (write_enable) begin
+          memory[address] <= write_data;
+        end else begin
+          read_data <= memory[address];
+        end
+      end
+    end
+  end else if (DEPTH == 128) begin : g_fakeram7_128x64
     localparam int unsigned SLICE_WIDTH = 64;
     localparam int unsigned SLICES = (WIDTH + SLICE_WIDTH - 1) / SLICE_WIDTH;
 
