@@ -100,9 +100,11 @@ Signal              Width  Direction Meaning
 ``qactive``         1      out       Q-Channel activity, combinational
 =================== ====== ========= ===================================================
 
-Values 3 of ``req_access`` and 2 of ``req_priv`` are never sent. Fetch ports only send
-execute. The hart checks that bits 63:39 of its virtual address equal bit 38 before it
-sends a request, so the block sees only bits 38:0.
+Values 3 of ``req_access`` and 2 of ``req_priv`` are never sent. Every port takes every
+access type (read, write and execute), and each is checked in the same way on every port. The
+harts send only execute on their fetch ports, but the block does not depend on it. The hart
+checks that bits 63:39 of its virtual address equal bit 38 before it sends a request, so the
+block sees only bits 38:0.
 
 Requests
 --------
@@ -153,7 +155,7 @@ A translated request follows the Sv39 algorithm of the privileged specification 
 page-table image in memory. The block implements Svnapot (64 KiB pages) and Svade, so it
 never writes a PTE. A PTE with A clear raises a page fault for every access, and a store to a
 page with D clear raises a page fault. ``rsp_fault`` carries the class of fault. The cause
-code (instruction, load or store page fault) follows from the port and ``req_access``.
+code (instruction, load or store page fault) follows from ``req_access``.
 
 PTEs are checked in this order. The first check that fails decides the outcome.
 

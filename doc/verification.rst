@@ -79,7 +79,10 @@ Top-level tests
        ``DecerrPointerTest`` (levels 2 and 1), ``GigapageAccessClearTest``,
        ``RandomTrafficTest`` (random tables and streams, backpressure, satp switches, Bare and
        M requests), ``HartLocalAsidTest``, ``SharedGlobalPageTest``,
-       ``SharedGlobalWalkCacheTest``
+       ``SharedGlobalWalkCacheTest``, ``AccessTypePortTest`` (reads and writes on both fetch
+       ports and execute on both data ports, each through a walk, a shared-TLB hit and a
+       micro-TLB hit with the hit latencies checked, then every access type on every port at
+       random)
    * - latency and throughput
      - ``LatencyTest`` (micro-TLB and shared-TLB hits, walks at the 20-cycle memory, four
        ports at once, one hit per cycle per port)
@@ -154,7 +157,9 @@ Every test runs on both builds with fixed seeds. The table in Design review maps
 finding to its tests. ``RandomTrafficTest`` and ``FenceRandomTest`` take their seeds from the
 environment variable ``BG_SEEDS`` (comma-separated) when it is set, and
 ``dv/tests/cases/regression.json`` lists the ten seeds of each that ``make coverage`` runs on
-both builds.
+both builds. A fault planted in a scratch copy of the port, which checked every micro-TLB hit
+on a fetch port as an execute, failed ``AccessTypePortTest`` on the small build with 28
+mismatches against the model.
 
 Walk latency
 ~~~~~~~~~~~~

@@ -16,6 +16,7 @@ TESTS = [
     "SatpChangeTest",
     "LastBeatJoinTest",
     "HartLocalAsidTest",
+    "AccessTypePortTest",
     "RandomTrafficTest",
     "ResetMidTrafficTest",
     "RefillRaceTest",

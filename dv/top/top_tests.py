@@ -44,12 +44,12 @@ def port_accesses(port):
     return (ACCESS_READ, ACCESS_READ, ACCESS_WRITE)
 
 
-def choose_access(read_pte, satp, vaddr, port, rng, allowed_rate=0.8):
+def choose_access(read_pte, satp, vaddr, port, rng, allowed_rate=0.8, accesses=port_accesses):
     """Access, priv, SUM and MXR for vaddr, mostly ones the page allows."""
-    options = [(access, priv, sum_bit, mxr) for access in set(port_accesses(port))
+    options = [(access, priv, sum_bit, mxr) for access in set(accesses(port))
                for priv in (PRIV_U, PRIV_S) for sum_bit in (0, 1) for mxr in (0, 1)]
     rng.shuffle(options)
-    preferred = rng.choice(port_accesses(port))
+    preferred = rng.choice(accesses(port))
     options.sort(key=lambda option: option[0] != preferred)
     if rng.random() < allowed_rate:
         for option in options:
@@ -73,8 +73,9 @@ def allowed_request(image, satp, vaddr, port, rng, **extra):
 class Traffic:
     """Random request source over the targets of each hart's current satp."""
 
-    def __init__(self, env, image, rng, count, settings, hart_satps):
+    def __init__(self, env, image, rng, count, settings, hart_satps, accesses=port_accesses):
         self.env = env
+        self.accesses = accesses
         self.image = image
         self.rng = rng
         self.count = count
@@ -122,7 +123,7 @@ class Traffic:
         mapped, faulting = self.by_root.get(sv39.satp_ppn(satp), ([], []))
         roll = rng.random()
         if rng.random() < self.settings.get("machine", 0.0):
-            return request(rng.getrandbits(sv39.VADDR_WIDTH), rng.choice(port_accesses(port)),
+            return request(rng.getrandbits(sv39.VADDR_WIDTH), rng.choice(self.accesses(port)),
                            PRIV_M)
         if self.recent[port] and roll < 0.5:
             vaddr = (rng.choice(self.recent[port]) & ~0xFFF) | rng.randrange(0x1000)
@@ -134,7 +135,7 @@ class Traffic:
             vaddr = rng.getrandbits(sv39.VADDR_WIDTH)
         self.recent[port].append(vaddr)
         access, priv, sum_bit, mxr = choose_access(self.env.history.reader(cycle), satp, vaddr,
-                                                   port, rng)
+                                                   port, rng, accesses=self.accesses)
         return request(vaddr, access, priv, sum_bit, mxr)
 
 
@@ -606,6 +607,120 @@ class HartLocalAsidTest(BgTest):
         traffic.attach()
         await self.drain(self.settings["requests_per_port"] * 200)
         self.check_memory_order("hart_local_asid", 0, 0)
+
+
+# ACCESS TYPES ON EVERY PORT
+def any_access(port):
+    return (ACCESS_READ, ACCESS_WRITE, ACCESS_EXECUTE)
+
+
+def swapped_accesses(port):
+    # Fetch ports load and store, data ports fetch.
+    if port % 2 == 0:
+        return (ACCESS_READ, ACCESS_WRITE)
+    return (ACCESS_EXECUTE,)
+
+
+@pyuvm.test(timeout_time=TIMEOUT_MS * 2, timeout_unit="ms")
+class AccessTypePortTest(BgTest):
+    """Reads and writes on the fetch ports and execute on the data ports, through walks,
+    shared-TLB hits and micro-TLB hits, then every access type on every port at random."""
+
+    counts_misses = True
+
+    def pick(self, image, satp, vaddr, access, rng):
+        """Privilege, SUM and MXR under which the page allows access, if there is one."""
+        options = [(priv, sum_bit, mxr) for priv in (PRIV_U, PRIV_S) for sum_bit in (0, 1)
+                   for mxr in (0, 1)]
+        rng.shuffle(options)
+        for priv, sum_bit, mxr in options:
+            if sv39.translate(image.read_pte, satp, vaddr, access, priv, sum_bit,
+                              mxr).fault == FAULT_NONE:
+                return request(vaddr, access, priv, sum_bit, mxr)
+        return request(vaddr, access, *options[0])
+
+    async def body(self):
+        settings = self.settings
+        seed = settings["seed"]
+        rng = random.Random(seed)
+        image = make_image(seed, pages_per_kind=settings["pages_per_kind"])
+        env = self.env
+        sb = env.scoreboard
+        env.satp = [image.satps[0], image.satps[0]]
+        await self.start(image, settings["memory_latency"], seed)
+        limits = {"utlb": settings["utlb_hit"], "stlb": settings["stlb_hit"]}
+
+        # Pages that allow every access type, taken in turn from each page size
+        def allows_all(target):
+            return all(any(sv39.translate(image.read_pte, target.satp, target.vaddr, access,
+                                          priv, 1, 0).fault == FAULT_NONE
+                           for priv in (PRIV_U, PRIV_S))
+                       for access in (ACCESS_READ, ACCESS_WRITE, ACCESS_EXECUTE))
+        by_kind = [[t for t in image.mapped if t.kind == kind and allows_all(t)]
+                   for kind in pagetable.MAPPED_KINDS]
+        pages = [kind[index] for index in range(max(map(len, by_kind))) for kind in by_kind
+                 if index < len(kind)]
+        groups = settings["rounds"] * NUM_PORTS
+        if len(pages) < groups:
+            raise AssertionError(f"image has {len(pages)} pages that allow every access, "
+                                 f"{groups} needed")
+
+        # Each page is first walked from one port, hit again there, and then taken from the
+        # shared TLB by every other port. Both harts run under the page's satp, so they share
+        # its entry.
+        seen = Counter()
+        allowed = Counter()
+        for group in range(groups):
+            await self.restart()
+            page = pages[group]
+            satp = page.satp
+            env.satp = [satp, satp]
+            first = group % NUM_PORTS
+            order = [first] + [port for port in range(NUM_PORTS) if port != first]
+            for index, port in enumerate(order):
+                accesses = list(swapped_accesses(port))
+                if group // NUM_PORTS:
+                    accesses.reverse()
+                for step in range(2):
+                    path = ("walk" if index == 0 else "stlb") if step == 0 else "utlb"
+                    access = accesses[step % len(accesses)]
+                    vaddr = page.vaddr ^ (8 * rng.randrange(1, 64))
+                    record = await self.single(port, self.pick(image, satp, vaddr, access, rng))
+                    latency = record.first_valid - record.accept
+                    if path == "walk":
+                        if not limits["stlb"] < latency <= settings["walk_bound"]:
+                            sb.error(f"port {port}: walk of {page.kind} page {page.vaddr:#x} "
+                                     f"answered after {latency} cycles")
+                        await env.wait_cycles(10)
+                    elif latency != limits[path]:
+                        sb.error(f"port {port}: {path} hit of {page.kind} page {page.vaddr:#x} "
+                                 f"answered after {latency} cycles, {limits[path]} expected")
+                    seen[port, access, path] += 1
+                    if getattr(record, "fault", None) == FAULT_NONE:
+                        allowed[port, access, path] += 1
+
+        names = {ACCESS_READ: "read", ACCESS_WRITE: "write", ACCESS_EXECUTE: "execute"}
+        for port in range(NUM_PORTS):
+            for access in swapped_accesses(port):
+                for path in ("walk", "stlb", "utlb"):
+                    key = (port, access, path)
+                    metric(f"access_port{port}_{names[access]}_{path}",
+                           f"{seen[key]} {allowed[key]}")
+                    if not allowed[key]:
+                        sb.error(f"port {port}: no permitted {names[access]} answered by "
+                                 f"{path}")
+
+        # Every access type on every port, with backpressure and satp changes
+        await self.restart()
+        hart_satps = [image.satps[:2], image.satps[1:]]
+        env.satp = [hart_satps[0][0], hart_satps[1][0]]
+        traffic = Traffic(env, image, rng, settings["requests_per_port"], settings, hart_satps,
+                          accesses=any_access)
+        traffic.attach()
+        responses_before = sb.stats.responses
+        await self.drain(settings["requests_per_port"] * 200)
+        env.cycle_hooks.clear()
+        metric("access_random_responses", sb.stats.responses - responses_before)
 
 
 # RANDOM TRAFFIC

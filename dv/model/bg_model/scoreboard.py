@@ -237,8 +237,7 @@ class Scoreboard:
         self.stats.requests += 1
         hart = request.port // 2
         if request.access not in (sv39.ACCESS_READ, sv39.ACCESS_WRITE, sv39.ACCESS_EXECUTE) or \
-                request.priv not in (sv39.PRIV_U, sv39.PRIV_S, sv39.PRIV_M) or \
-                (request.port % 2 == 0 and request.access != sv39.ACCESS_EXECUTE):
+                request.priv not in (sv39.PRIV_U, sv39.PRIV_S, sv39.PRIV_M):
             self.error(f"stimulus: port {request.port} sent access {request.access} priv "
                        f"{request.priv}")
         if sv39.satp_mode(request.satp) == sv39.SATP_MODE_SV39 and request.priv != sv39.PRIV_M:
