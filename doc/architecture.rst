@@ -118,6 +118,15 @@ fence is accepted.
 - Otherwise the slot waits. It joins or takes a result as soon as one with its key appears,
   and it looks the shared TLB up again only once a walker is kept for it.
 
+The miss tracker's ``WALKER_PER_HART`` parameter ties walker ``d`` to the two ports of hart
+``d``, for a block in which one hart must never wait for walks of the other. It is legal only
+with one walker per hart, and elaboration stops with an error otherwise. With it set, a slot
+starts a walk only on its own hart's walker and only when that walker is free, and a waiting
+slot counts only the waiting slots of its own hart ahead of it. A slot still joins or takes
+the result of a walk with an equal key on either walker. Two misses of different pages on one
+hart are then walked one after the other. ``bg_tlb_top`` leaves the parameter clear, and the
+allocation above is unchanged.
+
 A waiting slot goes back to the lookup only when it is sure to start a walk, join one or take
 a result there, so a request makes at most two lookups between two fence acceptances. The
 same rules mean that no second walk of a key starts while a walk of that key is in flight or

@@ -379,6 +379,15 @@ The properties fall into four groups:
      - prove, smtbmc yices
      - unbounded (k-induction, k = 2)
      - PASS, 5 s
+   * - ``miss_tracker_tied``
+     - ``bg_miss_tracker`` with ``WALKER_PER_HART``
+     - 2 walkers tied to the harts, shared TLB and ports abstract
+     - the ``miss_tracker`` properties, two lookups per request, and the tie: a slot of hart
+       ``d`` starts walks only on walker ``d``, never while walker ``d`` is busy, and records
+       walker ``d`` as its own
+     - prove, abc pdr
+     - unbounded
+     - PASS, 15 s
    * - ``progress``
      - ``bg_tlb_top``
      - 2 micro-TLB entries, 2 sets x 2 ways, 2 walk-cache entries, 1 walker, R within 2
@@ -559,6 +568,11 @@ retries has fewer slots queued ahead of it than walkers free, and sees no fence 
 its second lookup starts, joins or takes a walk. A fault planted in a scratch copy of the miss
 tracker, which let a waiting slot retry without a walker kept for it, gave a counterexample to
 the two-lookup property in a BMC of the same harness at step 10.
+
+With the walkers tied to the harts, abc pdr settles the two-lookup limit as well, so
+``miss_tracker_tied`` keeps it. Three faults planted in scratch copies of the tied miss tracker
+each failed that job: a start on the first free walker, a start allowed by the free count of
+both walkers, and the first free walker recorded as the slot's own.
 
 The miss-tracker stages add up to the fill bound. A queued slot waits in cycles with the walker
 free and no fence running (at most 52), cycles with a fence running (at most 19 after the last
