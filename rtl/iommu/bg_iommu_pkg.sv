@@ -6,8 +6,6 @@ package bg_iommu_pkg;
   // SIZES
   localparam int unsigned NUM_DEVICES = 2;
   localparam int unsigned NUM_CHANNELS = 4;  // display AR, display AW, camera AR, camera AW
-  localparam int unsigned DEVICE_INDEX_WIDTH = 1;
-  localparam int unsigned CHANNEL_INDEX_WIDTH = 2;
 
   localparam int unsigned DMA_ADDR_WIDTH = VADDR_WIDTH;  // upstream, virtual
   localparam int unsigned MEM_ADDR_WIDTH = PADDR_WIDTH;  // downstream, physical

@@ -744,11 +744,17 @@ module bg_iommu_top
       .done           (cmd_done)
   );
 
-  assign fence_valid[1]     = 1'b0;
+  // The second fence port, and the W outcome of each AR channel, are left unused.
+  logic unused_outputs;
+  assign unused_outputs = fence_ready[1] || fence_done[1] || wout_bus[0].aw_accept ||
+      wout_bus[0].push || wout_bus[0].drop || (|wout_bus[0].len) || wout_bus[2].aw_accept ||
+      wout_bus[2].push || wout_bus[2].drop || (|wout_bus[2].len);
+
+  assign fence_valid[1] = 1'b0;
   assign fence_use_vaddr[1] = 1'b0;
-  assign fence_vaddr[1]     = '0;
-  assign fence_use_asid[1]  = 1'b0;
-  assign fence_asid[1]      = '0;
+  assign fence_vaddr[1] = '0;
+  assign fence_use_asid[1] = 1'b0;
+  assign fence_asid[1] = '0;
 
   // REGISTERS AND FAULT QUEUE
   bg_iommu_regs u_regs (
