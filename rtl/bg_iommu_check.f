@@ -1,3 +1,5 @@
+rtl/iommu/check/bg_iommu_addr_checker.sv
+rtl/iommu/check/bg_iommu_addr_bind.sv
 rtl/iommu/check/bg_iommu_regs_checker.sv
 rtl/iommu/check/bg_iommu_regs_bind.sv
 rtl/iommu/check/bg_iommu_cmd_checker.sv
