@@ -497,12 +497,20 @@ class IommuEnv(uvm_env):
         sb.error(f"{DEVICE_NAMES[device]} traffic not answered after {limit} cycles")
         return False
 
-    async def wait_for(self, burst: Burst, limit: int = 2000) -> iommu.Transaction:
+    async def wait_for(self, burst: Burst, limit: int = 2000,
+                       presented: bool = False) -> Optional[iommu.Transaction]:
+        """Wait until a burst is answered, or with presented set until it is issued
+        downstream or answered; records an error and returns None after `limit` cycles."""
         for _ in range(limit):
-            if burst.done:
-                return burst.txn
+            txn = burst.txn
+            if txn is not None and (txn.completed is not None or
+                                    (presented and txn.presented is not None)):
+                return txn
             await RisingEdge(self.dut.clk)
-        raise AssertionError(f"burst {burst.fields} not answered after {limit} cycles")
+        state = "never accepted" if burst.txn is None else burst.txn.name()
+        self.scoreboard.error(f"burst {burst.fields} not answered after {limit} cycles "
+                              f"({state})")
+        return None
 
     def finish(self):
         """Final checks of a test; raises with every error found."""

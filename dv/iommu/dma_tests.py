@@ -293,16 +293,13 @@ class DeviceSetup(IommuTest):
         if hold:
             env.rams[device].hold_address(write, True)
         burst = issue(env, device, write, vaddr, length)
+        txn = await env.wait_for(burst, presented=True)
         if hold:
-            for _ in range(2000):
-                if burst.txn is not None and burst.txn.presented is not None:
-                    break
-                await env.wait_cycles(1)
             await env.wait_cycles(hold_cycles)
             env.rams[device].hold_address(write, False)
-        txn = await env.wait_for(burst)
-        if txn.presented is None:
-            self.error(f"{txn.name()}: not issued downstream")
+        await env.wait_for(burst)
+        if txn is None or txn.presented is None:
+            self.error(f"{txn.name() if txn else burst.fields}: not issued downstream")
             return None
         return txn.presented - txn.accept
 
