@@ -337,6 +337,7 @@ class IommuEnv(uvm_env):
         self.irq_seen: List[int] = []
         self.pte_reads: List[tuple] = []    # (cycle, ARID, address) of every PTE read
         self.pte_open = set()
+        self.pte_field_errors = 0
         self.seed = 0
 
     # SET-UP
@@ -516,6 +517,9 @@ class IommuEnv(uvm_env):
         """Final checks of a test; raises with every error found."""
         sb = self.scoreboard
         sb.check_drained()
+        if self.pte_field_errors > 3:
+            sb.error(f"{self.pte_field_errors} PTE reads in all with other fields than "
+                     f"{PTE_READ_FIELDS}")
         for name, value in sb.summary().items():
             metric(f"scoreboard_{name}", value)
         if sb.errors:
@@ -593,8 +597,10 @@ class IommuEnv(uvm_env):
             fields = tuple(pte["ar" + name] for name in
                            ("len", "size", "burst", "lock", "cache", "prot"))
             if fields != PTE_READ_FIELDS or address & 0x7:
-                sb.error(f"cycle {cycle}: PTE read of {address:#x} with (len, size, burst, "
-                         f"lock, cache, prot) {fields}")
+                self.pte_field_errors += 1
+                if self.pte_field_errors <= 3:
+                    sb.error(f"cycle {cycle}: PTE read of {address:#x} with (len, size, burst, "
+                             f"lock, cache, prot) {fields}, {PTE_READ_FIELDS} expected")
             if arid in self.pte_open:
                 sb.error(f"cycle {cycle}: second PTE read outstanding on ARID {arid}")
             self.pte_open.add(arid)
