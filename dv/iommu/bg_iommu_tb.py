@@ -458,7 +458,7 @@ class IommuEnv(uvm_env):
                                        addr=(high & 0x7F) << 32 | low))
             await self.write_register(iommu.REG_FQ_POP, 0)
         if check:
-            self.scoreboard.check_records(records, overflow)
+            self.scoreboard.check_records(records, overflow, self.cycle)
         return records, overflow
 
     # WAITING

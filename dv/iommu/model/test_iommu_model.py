@@ -174,3 +174,15 @@ def test_w_beats_follow_aw_order():
     sb.down_w(0, 0xB, 0xFF, 1, 41)                   # not the third write's data
     sb.down_address(0, True, 1, 1, payload(PADDR, 0, 3), 42)
     assert any("differs" in error for error in sb.errors)
+
+
+def test_record_read_before_its_error_response():
+    model, _, _ = setup(mode=0)
+    sb = DmaScoreboard(model)
+    txn = sb.up_address(0, False, fields(), 20)
+    sb.check_records([model.record(txn, CAUSE_DISALLOWED)], False, 25)
+    assert sb.errors == []
+    for beat in range(2):
+        sb.up_r(0, 3, 0, 2, beat, 30 + beat)
+    sb.check_drained()
+    assert sb.errors == [] and sb.unread_records() == []

@@ -225,7 +225,8 @@ class DmaScoreboard:
                 self.error(f"{txn.name()}: error response in cycle {cycle} before the response "
                            f"of {earlier.name()}")
                 break
-        self.expected_records[key].append(ExpectedRecord(txn, causes))
+        if not any(entry.txn is txn for entry in self.expected_records[key]):
+            self.expected_records[key].append(ExpectedRecord(txn, causes))
 
     def up_r(self, device: int, rid: int, data: int, resp: int, last: int, cycle: int):
         key = (device, False)
@@ -292,7 +293,17 @@ class DmaScoreboard:
         self.complete(txn, cycle)
 
     # FAULT RECORDS
-    def check_records(self, records: List[FaultRecord], overflow: bool):
+    def early_record(self, key, record: FaultRecord, cycle: int) -> bool:
+        """A record read before its transaction's error response, which the queue allows
+        because the record is made when the translation leaves the core."""
+        for txn in self.unresolved[key]:
+            causes = self.model.error_causes(txn, cycle)
+            if record.cause in causes and self.model.record(txn, record.cause) == record:
+                self.expected_records[key].append(ExpectedRecord(txn, causes, matched=True))
+                return True
+        return False
+
+    def check_records(self, records: List[FaultRecord], overflow: bool, cycle: int = 0):
         """Records read from the queue, oldest first, against the error transactions so far.
         Without overflow no record may be skipped."""
         self.record_overflow_seen |= overflow
@@ -308,6 +319,8 @@ class DmaScoreboard:
                         record.cause in entry.causes:
                     match = (position, entry)
                     break
+            if match is None and self.early_record(key, record, cycle):
+                continue
             if match is None:
                 expected = str(self.model.record(pending[0].txn, min(pending[0].causes))) \
                     if pending and pending[0].causes else "none"
