@@ -25,6 +25,7 @@ rtl/bg_ptw.sv
 rtl/bg_axi_rd.sv
 rtl/bg_fence.sv
 rtl/bg_qchannel.sv
+rtl/iommu/bg_iommu_slice.sv
 rtl/iommu/bg_iommu_addr.sv
 rtl/iommu/bg_iommu_wdata.sv
 rtl/iommu/bg_iommu_resp.sv
