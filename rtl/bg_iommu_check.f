@@ -1,0 +1,6 @@
+rtl/iommu/check/bg_iommu_slice_checker.sv
+rtl/iommu/check/bg_iommu_slice_bind.sv
+rtl/iommu/check/bg_iommu_wdata_checker.sv
+rtl/iommu/check/bg_iommu_wdata_bind.sv
+rtl/iommu/check/bg_iommu_resp_checker.sv
+rtl/iommu/check/bg_iommu_resp_bind.sv

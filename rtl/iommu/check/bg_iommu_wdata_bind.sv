@@ -1,0 +1,22 @@
+bind bg_iommu_wdata bg_iommu_wdata_checker u_wdata_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .s_wvalid       (s_wvalid),
+    .s_wready       (s_wready),
+    .s_wlast        (s_wlast),
+    .m_wvalid       (m_wvalid),
+    .m_wready       (m_wready),
+    .m_wdata        (m_wdata),
+    .m_wstrb        (m_wstrb),
+    .m_wlast        (m_wlast),
+    .aw_accept      (wout.aw_accept),
+    .push           (wout.push),
+    .drop_done      (drop_done),
+    .owed           (owed),
+    .outcome_count_q(outcome_count_q),
+    .owed_count_q   (owed_count_q),
+    .head_known     (head_known),
+    .head_drop      (head.drop),
+    .head_last      (head_last),
+    .burst_done     (burst_done)
+);
