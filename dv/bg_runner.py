@@ -43,6 +43,30 @@ UNIT_SOURCES = {
         "rtl/check/bg_axi_rd_bind.sv",
         "dv/unit/ptw/bg_ptw_tb.sv",
     ],
+    "iommu_wdata": [
+        "rtl/bg_pkg.sv",
+        "rtl/iommu/bg_iommu_pkg.sv",
+        "rtl/iommu/bg_iommu_wout_if.sv",
+        "rtl/iommu/bg_iommu_slice.sv",
+        "rtl/iommu/bg_iommu_wdata.sv",
+        "rtl/iommu/check/bg_iommu_slice_checker.sv",
+        "rtl/iommu/check/bg_iommu_slice_bind.sv",
+        "rtl/iommu/check/bg_iommu_wdata_checker.sv",
+        "rtl/iommu/check/bg_iommu_wdata_bind.sv",
+        "dv/iommu/unit/wdata/bg_iommu_wdata_tb.sv",
+    ],
+    "iommu_resp": [
+        "rtl/bg_pkg.sv",
+        "rtl/iommu/bg_iommu_pkg.sv",
+        "rtl/iommu/bg_iommu_chan_if.sv",
+        "rtl/iommu/bg_iommu_slice.sv",
+        "rtl/iommu/bg_iommu_resp.sv",
+        "rtl/iommu/check/bg_iommu_slice_checker.sv",
+        "rtl/iommu/check/bg_iommu_slice_bind.sv",
+        "rtl/iommu/check/bg_iommu_resp_checker.sv",
+        "rtl/iommu/check/bg_iommu_resp_bind.sv",
+        "dv/iommu/unit/resp/bg_iommu_resp_tb.sv",
+    ],
 }
 
 BUILD_PARAMETERS = {
