@@ -106,7 +106,7 @@ class Subordinate:
 
 
 class Channel:
-    """One address channel with its responses, modelled from the channel rules. It issues in
+    """One address channel and the reference model of its responses. The channel issues in
     order, raises an error only when every earlier transaction has completed, holds it until
     err_done and issues nothing later until then. The expected upstream stream is built from
     the downstream handshakes and the raised errors."""
@@ -369,6 +369,8 @@ async def start(dut, seed):
 
 
 async def run_random(dut, seed, rates, count=250, error_rate=0.2, interleave=True):
+    """Random traffic on both paths. Returns the two channels for the caller's checks that
+    the run reached the case it was written for."""
     bench = await start(dut, seed)
     reads = make_transactions(bench.rng, count, error_rate, True)
     writes = make_transactions(bench.rng, count, error_rate, False)
@@ -376,6 +378,8 @@ async def run_random(dut, seed, rates, count=250, error_rate=0.2, interleave=Tru
     dut._log.info("%d reads with %d errors (longest %d beats), %d writes with %d errors (%d "
                   "dropped before err_valid) in %d cycles", count, r.done_pulses,
                   r.longest_error, count, b.done_pulses, b.drop_first, bench.cycle)
+    assert r.done_pulses and b.done_pulses, "no error response in the run"
+    return r, b
 
 
 @cocotb.test()
@@ -390,7 +394,8 @@ async def random_slow_master(dut):
 
 @cocotb.test()
 async def random_late_drops(dut):
-    await run_random(dut, 23, Rates(0.8, 0.9, 0.9, 0.05, 0.7, 0.7), error_rate=0.4)
+    r, b = await run_random(dut, 23, Rates(0.8, 0.9, 0.9, 0.05, 0.7, 0.7), error_rate=0.4)
+    assert b.drop_first < b.done_pulses, "every error write had its burst dropped early"
 
 
 @cocotb.test()
@@ -413,7 +418,9 @@ async def full_rate(dut):
 
 @cocotb.test()
 async def errors_only(dut):
-    await run_random(dut, 27, Rates(0.6, 0.6, 0.8, 0.5, 0.5, 0.6), count=120, error_rate=1.0)
+    r, _ = await run_random(dut, 27, Rates(0.6, 0.6, 0.8, 0.5, 0.5, 0.6), count=120,
+                            error_rate=1.0)
+    assert r.longest_error > 128, f"longest error read only {r.longest_error} beats"
 
 
 @cocotb.test()

@@ -47,8 +47,8 @@ def make_bursts(rng, count, drop_rate):
 
 
 class WdataModel:
-    """The W router as the channel rules describe it: outcomes in AW order, beats counted
-    against AxLEN, forwarded beats through a two-entry slice and dropped beats discarded."""
+    """Reference W router: outcomes in AW order, beats counted against AxLEN, forwarded beats
+    through a two-entry slice and dropped beats discarded."""
 
     def __init__(self, bursts):
         self.bursts = bursts
@@ -106,6 +106,7 @@ class WdataBench:
         self.rng = rng
         self.cycle = 0
         self.take_cycles = []
+        self.most_outcomes = 0  # outcomes known and not yet finished, at their peak
         cocotb.start_soon(Clock(dut.clk, 3, unit="ns").start())
 
     def drive_idle(self):
@@ -206,6 +207,7 @@ class WdataBench:
                 f"cycle {self.cycle}: drop_done"
 
             m_take = bool(m_wvalid and m_wready)
+            self.most_outcomes = max(self.most_outcomes, model.pushed - model.done)
             if w_take:
                 self.take_cycles.append(self.cycle)
             model.clock(aw_accept, push, w_take, beat, m_take)
@@ -265,6 +267,7 @@ async def outcome_fifo_full(dut):
     bench = await start(dut, 15)
     bursts = make_bursts(bench.rng, 3 * MAX_OPEN, 0.5)
     await bench.traffic(bursts, Rates(1.0, 1.0, 0.02, 0.5))
+    assert bench.most_outcomes == MAX_OPEN, f"at most {bench.most_outcomes} outcomes held"
 
 
 @cocotb.test()
