@@ -6,3 +6,9 @@ rtl/iommu/check/bg_iommu_cmd_checker.sv
 rtl/iommu/check/bg_iommu_cmd_bind.sv
 rtl/iommu/check/bg_iommu_faultq_checker.sv
 rtl/iommu/check/bg_iommu_faultq_bind.sv
+rtl/iommu/check/bg_iommu_slice_checker.sv
+rtl/iommu/check/bg_iommu_slice_bind.sv
+rtl/iommu/check/bg_iommu_wdata_checker.sv
+rtl/iommu/check/bg_iommu_wdata_bind.sv
+rtl/iommu/check/bg_iommu_resp_checker.sv
+rtl/iommu/check/bg_iommu_resp_bind.sv
