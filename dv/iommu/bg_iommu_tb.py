@@ -85,6 +85,8 @@ class DmaMaster:
         self.writes_aw = deque()
         self.writes_w = deque()
         self.busy = 0
+        self.aw_feeding = False
+        self.w_feeding = False
         cocotb.start_soon(self.drain(self.r))
         cocotb.start_soon(self.drain(self.b))
         cocotb.start_soon(self.feed_aw())
@@ -133,40 +135,58 @@ class DmaMaster:
                                        prot, qos),
                      list(data), list(strb) if strb else [0xFF] * len(data), aw_delay, w_delay)
         self.busy += 1
-        self.writes_aw.append(item)
-        self.writes_w.append(item)
+        # An undelayed write with nothing ahead of it goes out now, so its AW can share a
+        # cycle with an AR queued at the same time.
+        if not self.writes_aw and not self.aw_feeding and not aw_delay:
+            self.send_aw(item)
+        else:
+            self.writes_aw.append(item)
+        if not self.writes_w and not self.w_feeding and not w_delay:
+            self.send_w(item)
+        else:
+            self.writes_w.append(item)
         return item
 
     async def wait_cycles(self, count: int):
         for _ in range(count):
             await RisingEdge(self.clock)
 
+    def send_aw(self, item: Burst):
+        fields = item.fields
+        beat = self.aw._transaction_obj()
+        beat.awid, beat.awaddr, beat.awlen, beat.awsize = \
+            fields["id"], fields["addr"], fields["len"], fields["size"]
+        beat.awburst, beat.awlock, beat.awcache, beat.awprot, beat.awqos = \
+            fields["burst"], fields["lock"], fields["cache"], fields["prot"], fields["qos"]
+        self.sent[True].append(item)
+        self.aw.send_nowait(beat)
+
+    def send_w(self, item: Burst):
+        for index, (data, strb) in enumerate(zip(item.data, item.strb)):
+            beat = self.w._transaction_obj()
+            beat.wdata, beat.wstrb, beat.wlast = data, strb, int(index == len(item.data) - 1)
+            self.w.send_nowait(beat)
+        self.busy -= 1
+
     async def feed_aw(self):
         while True:
             while not self.writes_aw:
                 await RisingEdge(self.clock)
+            self.aw_feeding = True
             item = self.writes_aw.popleft()
             await self.wait_cycles(item.aw_delay)
-            fields = item.fields
-            beat = self.aw._transaction_obj()
-            beat.awid, beat.awaddr, beat.awlen, beat.awsize = \
-                fields["id"], fields["addr"], fields["len"], fields["size"]
-            beat.awburst, beat.awlock, beat.awcache, beat.awprot, beat.awqos = \
-                fields["burst"], fields["lock"], fields["cache"], fields["prot"], fields["qos"]
-            self.sent[True].append(item)
-            self.aw.send_nowait(beat)
+            self.send_aw(item)
+            self.aw_feeding = False
 
     async def feed_w(self):
         while True:
             while not self.writes_w:
                 await RisingEdge(self.clock)
+            self.w_feeding = True
             item = self.writes_w.popleft()
             await self.wait_cycles(item.w_delay)
-            for index, (data, strb) in enumerate(zip(item.data, item.strb)):
-                beat = self.w._transaction_obj()
-                beat.wdata, beat.wstrb, beat.wlast = data, strb, int(index == len(item.data) - 1)
-                await self.w.send(beat)
-            self.busy -= 1
+            self.send_w(item)
+            self.w_feeding = False
 
     def accepted(self, write: bool, txn: iommu.Transaction):
         if self.sent[write]:
@@ -184,6 +204,8 @@ class DmaMaster:
         self.writes_aw.clear()
         self.writes_w.clear()
         self.busy = 0
+        self.aw_feeding = False
+        self.w_feeding = False
 
 
 # DOWNSTREAM MEMORY
