@@ -400,6 +400,11 @@ class IommuEnv(uvm_env):
         self.memory[address:address + 8] = value.to_bytes(8, "little")
         self.history.write(self.cycle, address, value)
 
+    def pte_error(self, address: int):
+        """Answer every later read of this PTE with SLVERR, in memory and in the model."""
+        self.pte_memory.error_words.add(address & ~0x7)
+        self.history.error_words.add(address & ~0x7)
+
     def fill(self, paddr: int, data: bytes):
         self.memory[paddr:paddr + len(data)] = data
 

@@ -573,8 +573,8 @@ class FaultTest(DeviceSetup):
                 for write, prot, cause in ((False, 0b010, 5), (True, 0b010, 7),
                                            (False, PROT_FETCH, 1)):
                     vaddr = self.page(device, USER_RX | PTE_W)
-                    address = env.tables.pte_address(self.pscids[device], vaddr, level, False)
-                    env.pte_memory.error_words.add(address)
+                    env.pte_error(env.tables.pte_address(self.pscids[device], vaddr, level,
+                                                         False))
                     issue(env, device, write, vaddr, 1, ident=3, prot=prot)
                     expected.append(cause)
                 await env.wait_idle(2000)
@@ -787,7 +787,7 @@ class ContextChangeTest(DeviceSetup):
         await self.misses()
         await self.camera_mode(step)
         display.stop()
-        await env.wait_idle(settings["limit"])
+        await env.wait_device_idle(DISPLAY, settings["limit"])
         await env.command(use_pscid=True, pscid=pscid_z)
         display = Background(env, DISPLAY, pages, rng)
         await self.write_word(True, context_z)
@@ -892,8 +892,7 @@ class RandomTest(DeviceSetup):
         good += [mega + rng.randrange(512) * FRAME for _ in range(4)]
         broken = region + (8 << 21)
         layout.map_pages(pscid, broken, 1, USER_RW)
-        self.env.pte_memory.error_words.add(
-            self.env.tables.pte_address(pscid, broken, 0, False))
+        self.env.pte_error(self.env.tables.pte_address(pscid, broken, 0, False))
         bad.append(broken)
         return good, bad
 
