@@ -860,8 +860,6 @@ class RandomTest(DeviceSetup):
     async def body(self):
         for seed in seeds_to_run(self.settings):
             await self.run_seed(seed)
-            if self.env.scoreboard.errors:
-                break
 
     def build_space(self, device: int):
         """Pages that allow every access, and pages that fault for some or every access."""
@@ -952,14 +950,22 @@ class RandomTest(DeviceSetup):
                 await env.program_device(device, MODE_SV39)
                 self.flips += 1
                 continue
-            device, vaddr = rng.choice(self.remappable)
+            # Write protection is taken back as often as it is given, so the share of
+            # faulting writes stays low.
+            if self.protected and rng.random() < 0.5:
+                device, vaddr = self.protected.pop()
+            else:
+                device, vaddr = rng.choice(self.remappable)
             pscid = self.pscids[device]
             address = env.tables.pte_address(pscid, vaddr, 0, False)
             old = env.tables.words[address]
-            if rng.random() < 0.5:
+            if not old & PTE_W:
+                value = old | PTE_W
+            elif rng.random() < 0.7:
                 value = sv39.make_pte(self.layout.frames(1) >> 12, old & 0x3FF)
             else:
-                value = old ^ PTE_W if old & PTE_R else old
+                value = old & ~PTE_W
+                self.protected.append((device, vaddr))
             env.tables.words[address] = value
             env.write_pte(address, value)
             form = rng.choice(("vaddr_pscid", "vaddr", "pscid", "global"))
@@ -975,8 +981,12 @@ class RandomTest(DeviceSetup):
         else:
             self.rng = random.Random(seed)
         self.remappable = []
+        self.protected = []
         self.commands = []
         self.flips = 0
+        self.overflows = 0
+        first = len(env.scoreboard.all_txns)
+        stale_before = env.model.stale_outcomes
         before = dict(env.tables.words)
         pools = [self.build_space(device) for device in (DISPLAY, CAMERA)]
         for address, value in env.tables.words.items():
@@ -998,20 +1008,19 @@ class RandomTest(DeviceSetup):
             await env.wait_idle(settings["limit"])
             await self.check_fault_queue_empty(f"random seed {seed}", overflow_allowed=True)
         env.set_backpressure()
-        sb = env.scoreboard
-        summary = sb.summary()
+        txns = env.scoreboard.all_txns[first:]
+        errors = [txn for txn in txns if txn.outcome and txn.outcome.error]
         metric(f"random_{seed}_cycles", env.cycle - start)
-        metric(f"random_{seed}_transactions", summary["transactions"])
-        metric(f"random_{seed}_error_responses", summary["errors"])
-        metric(f"random_{seed}_stale_outcomes", summary["stale_outcomes"])
+        metric(f"random_{seed}_transactions", len(txns))
+        metric(f"random_{seed}_error_responses", len(errors))
+        metric(f"random_{seed}_stale_outcomes", env.model.stale_outcomes - stale_before)
         metric(f"random_{seed}_commands", len(self.commands))
         metric(f"random_{seed}_command_cycles_max",
                max((cycles for _, cycles in self.commands if cycles is not None), default=0))
         metric(f"random_{seed}_mode_flips", self.flips)
-        metric(f"random_{seed}_fault_queue_overflows", getattr(self, "overflows", 0))
+        metric(f"random_{seed}_fault_queue_overflows", self.overflows)
         causes = {}
-        for txn in sb.all_txns:
-            if txn.outcome and txn.outcome.error:
-                causes[txn.outcome.value] = causes.get(txn.outcome.value, 0) + 1
+        for txn in errors:
+            causes[txn.outcome.value] = causes.get(txn.outcome.value, 0) + 1
         metric(f"random_{seed}_causes", ",".join(f"{cause}:{count}" for cause, count in
                                                   sorted(causes.items())) or "none")
