@@ -148,3 +148,50 @@ checked as within 140 cycles, two walk bounds of 70.
      - 1
    * - cycles added by R, W and B
      - at most 1
+
+Results
+-------
+
+These figures come from one run of every test on the seeds in ``dv/tests/cases/iommu.json``,
+from random initial state with the checkers bound. Every latency figure meets its target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+   * - three-level walk, each channel, with and without AxREADY held low
+     - 66 cycles
+   * - micro-TLB hit and shared-TLB hit, each channel, both cases
+     - 1 and 3 cycles
+   * - addresses taken and issued per cycle while hitting, each channel
+     - 1
+   * - cycles added by R, W and B, at most
+     - 1, 1 and 1
+   * - walks started in one cycle, first walk of each device
+     - 66 to 68 cycles
+   * - the same, second walk of a device
+     - 134 to 136 cycles
+   * - streaming, 16 KiB read and 8 KiB written under backpressure
+     - 2,985 cycles (display 5.49 and camera 2.74 bytes per cycle)
+   * - random test, three seeds of 960 transactions
+     - 183 error responses, 60 commands (longest 132 cycles from the CMD write to the
+       STATUS read that found it done), no outcome that needed an old image
+
+Every fault cause came back as the model predicted, the queue kept the first eight of twelve
+records and set its overflow flag, and downstream SLVERR and DECERR passed through with no
+record.
+
+Each of the seven tests still fails on one point. The PTE port's reads carry ARCACHE 2 and
+ARPROT 1, and Bluegrass IOMMU interface states 0 for both. The tests keep that check, and the
+failure stays until the document or the design changes.
+
+What the tests leave out:
+
+- Command completion is taken from polled STATUS reads, so the drain rule of commands (review
+  rows I4 and I5) is checked only loosely here.
+- The downstream memories answer in order, so R and B of different IDs are never reordered
+  downstream.
+- The random test changes leaf PTEs only, and the model's one-image walk relies on it.
+- An overflowed fault queue drops records that the random test then cannot check (3 rounds of
+  36).
