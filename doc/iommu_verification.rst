@@ -52,8 +52,8 @@ test uses it.
        low cycles
    * - ``DownstreamRam`` (x2)
      - cocotbext-axi ``AxiRam`` on each downstream port, with SLVERR and DECERR regions,
-       random ready and valid gaps, AxREADY held low on demand, and an AWREADY that waits for
-       WVALID
+       random ready and valid gaps, AxREADY held low on demand, an AWREADY that waits for
+       WVALID, and read bursts of different IDs answered out of order
    * - PTE memory
      - the TLB block's ``PageTableRam`` on ``pte_axi``, fixed or random latency, SLVERR words
    * - APB driver
@@ -190,8 +190,8 @@ What the tests leave out:
 
 - Command completion is taken from polled STATUS reads, so the drain rule of commands (review
   rows I4 and I5) is checked only loosely here.
-- The downstream memories answer in order, so R and B of different IDs are never reordered
-  downstream.
+- The downstream memories reorder read bursts of different IDs but never interleave their
+  beats, and they answer writes in order.
 - The random test changes leaf PTEs only, and the model's one-image walk relies on it.
 - An overflowed fault queue drops records that the random test then cannot check (3 rounds of
   36).

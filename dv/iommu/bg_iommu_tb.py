@@ -213,7 +213,8 @@ class DownstreamRam(AxiRam):
     """AxiRam on one downstream port, with regions that answer SLVERR or DECERR.
 
     Every downstream port and the PTE port share one SparseMemory, so a DMA access and a
-    walk see the same physical memory.
+    walk see the same physical memory. With reorder set, read bursts of different IDs are
+    answered in random order, each burst whole and every ID in its own order.
     """
 
     def __init__(self, dut, prefix: str, clock, reset, mem, seed: int):
@@ -223,28 +224,49 @@ class DownstreamRam(AxiRam):
         self.prefix = prefix
         self.rng = random.Random(seed)
         self.error_regions: List[tuple] = []    # (start, end, AxiResp)
-        self.pending_read_resp = None
         self.pending_write_resp = None
         # Deep address and W queues, so AxREADY falls only when a test asks for it.
         for sink in (self.read_if.ar_channel, self.write_if.aw_channel, self.write_if.w_channel):
             sink.queue_occupancy_limit = 64
-        self.read_if._read = self.checked_read
+        self.reorder = False
+        self.reordered = 0
+        self.read_if._process_read = self.answer_reads
         self.write_if._write = self.checked_write
-        self.wrap_send(self.read_if.r_channel, "rresp", "pending_read_resp")
         self.wrap_send(self.write_if.b_channel, "bresp", "pending_write_resp")
+
+    async def answer_reads(self):
+        # Replaces AxiRamRead's own loop, which answers strictly in AR order.
+        port = self.read_if
+        waiting = []
+        while True:
+            while not port.ar_channel.empty():
+                waiting.append(port.ar_channel.recv_nowait())
+            if not waiting or (self.reorder and len(waiting) == 1 and self.rng.random() < 0.5):
+                await RisingEdge(port.clock)
+                continue
+            heads = [ar for index, ar in enumerate(waiting)
+                     if all(int(other.arid) != int(ar.arid) for other in waiting[:index])]
+            ar = self.rng.choice(heads) if self.reorder else heads[0]
+            self.reordered += ar is not waiting[0]
+            waiting.remove(ar)
+            length = int(ar.arlen)
+            addresses = burst_addresses(int(ar.araddr), length, int(ar.arsize), int(ar.arburst))
+            for index, address in enumerate(addresses):
+                beat = port.r_channel._transaction_obj()
+                beat.rid = int(ar.arid)
+                beat.rlast = int(index == length)
+                word = address & ~(DATA_BYTES - 1)
+                resp = self.region_resp(word)
+                beat.rresp = int(resp) if resp is not None else 0
+                beat.rdata = 0 if resp is not None else \
+                    int.from_bytes(self.read(word % self.size, DATA_BYTES), "little")
+                await port.r_channel.send(beat)
 
     def region_resp(self, address: int):
         for start, end, resp in self.error_regions:
             if start <= address < end:
                 return resp
         return None
-
-    async def checked_read(self, address, length):
-        resp = self.region_resp(address)
-        if resp is not None:
-            self.pending_read_resp = resp
-            raise IOError("error region")
-        return self.read(address % self.size, length)
 
     async def checked_write(self, address, data):
         resp = self.region_resp(address)
@@ -266,7 +288,8 @@ class DownstreamRam(AxiRam):
         channel.send = send
 
     def set_backpressure(self, ready_low: float = 0.0, valid_gap: float = 0.0,
-                         aw_waits_for_w: bool = False):
+                         aw_waits_for_w: bool = False, reorder: bool = False):
+        self.reorder = reorder
         for sink in (self.read_if.ar_channel, self.write_if.aw_channel,
                      self.write_if.w_channel):
             sink.set_pause_generator(random_pause(self.rng, ready_low) if ready_low else None)
@@ -288,6 +311,19 @@ class DownstreamRam(AxiRam):
         sink = self.write_if.aw_channel if write else self.read_if.ar_channel
         sink.clear_pause_generator()
         sink.pause = hold
+
+
+def burst_addresses(addr: int, length: int, size: int, burst: int) -> List[int]:
+    """Byte address of every beat of an AXI burst."""
+    step = 1 << size
+    aligned = addr & ~(step - 1)
+    if burst == iommu.BURST_FIXED:
+        return [addr] * (length + 1)
+    if burst == iommu.BURST_WRAP:
+        span = step * (length + 1)
+        low = addr // span * span
+        return [low + (aligned - low + step * beat) % span for beat in range(length + 1)]
+    return [addr] + [aligned + step * beat for beat in range(1, length + 1)]
 
 
 # SIGNAL ACCESS
@@ -413,12 +449,12 @@ class IommuEnv(uvm_env):
 
     def set_backpressure(self, up_valid_gap=0.0, up_ready_low=0.0, down_ready_low=0.0,
                          down_valid_gap=0.0, aw_waits_for_w=False, pte_ready_low=0.0,
-                         pte_out_of_order=False, pte_r_gap=0.0):
+                         pte_out_of_order=False, pte_r_gap=0.0, down_reorder=False):
         """Random valid gaps and ready-low cycles; no argument turns them all off."""
         for master in self.masters:
             master.set_backpressure(up_valid_gap, up_ready_low)
         for ram in self.rams:
-            ram.set_backpressure(down_ready_low, down_valid_gap, aw_waits_for_w)
+            ram.set_backpressure(down_ready_low, down_valid_gap, aw_waits_for_w, down_reorder)
         ar = self.pte_memory.ar_channel
         ar.set_pause_generator(random_pause(self.pte_memory.rng, pte_ready_low)
                                if pte_ready_low else None)
@@ -549,6 +585,7 @@ class IommuEnv(uvm_env):
                      f"{PTE_READ_FIELDS}")
         for name, value in sb.summary().items():
             metric(f"scoreboard_{name}", value)
+        metric("downstream_reads_reordered", sum(ram.reordered for ram in self.rams))
         if sb.errors:
             shown = "\n".join(sb.errors[:20])
             raise AssertionError(f"{len(sb.errors)} errors, first ones:\n{shown}")

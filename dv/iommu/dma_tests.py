@@ -14,7 +14,7 @@ from bg_iommu_model.model import (BURST_FIXED, BURST_INCR, BURST_WRAP, CAUSE_DIS
                                   CAUSE_TYPE_DISALLOWED, MODE_BARE, MODE_OFF, MODE_RESERVED,
                                   MODE_SV39)
 from bg_iommu_model.tables import SUPER_RW, USER_RW, USER_RX
-from bg_iommu_tb import IommuEnv, metric
+from bg_iommu_tb import IommuEnv, burst_addresses, metric
 from bg_model import sv39
 from bg_model.sv39 import PTE_A, PTE_D, PTE_R, PTE_U, PTE_V, PTE_W, PTE_X
 from cocotbext.axi import AxiResp
@@ -830,18 +830,6 @@ class ContextChangeTest(DeviceSetup):
 
 
 # RANDOM
-def beat_addresses(addr: int, length: int, size: int, burst: int) -> List[int]:
-    step = 1 << size
-    aligned = addr & ~(step - 1)
-    if burst == BURST_FIXED:
-        return [addr] * (length + 1)
-    if burst == BURST_WRAP:
-        span = step * (length + 1)
-        low = addr // span * span
-        return [low + (aligned - low + step * beat) % span for beat in range(length + 1)]
-    return [addr] + [aligned + step * beat for beat in range(1, length + 1)]
-
-
 def lane_strobe(addr: int, size: int) -> int:
     step = 1 << size
     lane = addr % DATA_LANES
@@ -919,7 +907,7 @@ class RandomTest(DeviceSetup):
         if write:
             data = [rng.getrandbits(64) for _ in range(length + 1)]
             strobes = [lane_strobe(addr, size) for addr in
-                       beat_addresses(vaddr, length, size, burst)]
+                       burst_addresses(vaddr, length, size, burst)]
             return self.env.masters[device].write(vaddr, data, size=size, ident=ident,
                                                   burst=burst, strb=strobes)
         prot = PROT_FETCH if rng.random() < settings["fetch_share"] else 0b010
