@@ -53,7 +53,8 @@ test uses it.
    * - ``DownstreamRam`` (x2)
      - cocotbext-axi ``AxiRam`` on each downstream port, with SLVERR and DECERR regions,
        random ready and valid gaps, AxREADY held low on demand, an AWREADY that waits for
-       WVALID, and read bursts of different IDs answered out of order
+       WVALID, read bursts and B responses of different IDs out of order, and interleaved read
+       beats of different IDs
    * - PTE memory
      - the TLB block's ``PageTableRam`` on ``pte_axi``, fixed or random latency, SLVERR words
    * - APB driver
@@ -123,7 +124,8 @@ prints its figures as ``METRIC`` lines.
    * - ``RandomTest``
      - random INCR, FIXED and WRAP bursts of every size from both devices over 4 KiB, 64 KiB
        and 2 MiB pages, holes and PTE read errors, leaf PTE changes each followed by a command
-       of a random form, mode changes, on fixed seeds
+       of a random form, mode changes, responses reordered and read beats interleaved
+       downstream, on fixed seeds
 
 Targets
 -------
@@ -190,8 +192,6 @@ What the tests leave out:
 
 - Command completion is taken from polled STATUS reads, so the drain rule of commands (review
   rows I4 and I5) is checked only loosely here.
-- The downstream memories reorder read bursts of different IDs but never interleave their
-  beats, and they answer writes in order.
 - The random test changes leaf PTEs only, and the model's one-image walk relies on it.
 - An overflowed fault queue drops records that the random test then cannot check (3 rounds of
   36).

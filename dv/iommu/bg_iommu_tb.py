@@ -213,8 +213,9 @@ class DownstreamRam(AxiRam):
     """AxiRam on one downstream port, with regions that answer SLVERR or DECERR.
 
     Every downstream port and the PTE port share one SparseMemory, so a DMA access and a
-    walk see the same physical memory. With reorder set, read bursts of different IDs are
-    answered in random order, each burst whole and every ID in its own order.
+    walk see the same physical memory. With reorder set, read bursts and B responses of
+    different IDs are given in random order, every ID in its own order, and with interleave
+    set the beats of up to three read bursts of different IDs are mixed, as AXI4 allows.
     """
 
     def __init__(self, dut, prefix: str, clock, reset, mem, seed: int):
@@ -229,38 +230,60 @@ class DownstreamRam(AxiRam):
         for sink in (self.read_if.ar_channel, self.write_if.aw_channel, self.write_if.w_channel):
             sink.queue_occupancy_limit = 64
         self.reorder = False
+        self.interleave = False
         self.reordered = 0
+        self.interleaved = 0
         self.read_if._process_read = self.answer_reads
         self.write_if._write = self.checked_write
-        self.wrap_send(self.write_if.b_channel, "bresp", "pending_write_resp")
+        self.held_b = []
+        self.wrap_b()
 
     async def answer_reads(self):
         # Replaces AxiRamRead's own loop, which answers strictly in AR order.
         port = self.read_if
         waiting = []
+        active = []     # bursts being answered, each a list of beats still to send
         while True:
             while not port.ar_channel.empty():
                 waiting.append(port.ar_channel.recv_nowait())
-            if not waiting or (self.reorder and len(waiting) == 1 and self.rng.random() < 0.5):
+            limit = 3 if self.interleave else 1
+            while waiting and len(active) < limit and not (
+                    self.reorder and len(waiting) == 1 and not active and
+                    self.rng.random() < 0.5):
+                busy = {beats[0].rid for beats in active}
+                heads = [ar for index, ar in enumerate(waiting)
+                         if int(ar.arid) not in busy and
+                         all(int(other.arid) != int(ar.arid) for other in waiting[:index])]
+                if not heads:
+                    break
+                ar = self.rng.choice(heads) if self.reorder else heads[0]
+                self.reordered += ar is not waiting[0]
+                waiting.remove(ar)
+                active.append(self.read_beats(ar))
+            if not active:
                 await RisingEdge(port.clock)
                 continue
-            heads = [ar for index, ar in enumerate(waiting)
-                     if all(int(other.arid) != int(ar.arid) for other in waiting[:index])]
-            ar = self.rng.choice(heads) if self.reorder else heads[0]
-            self.reordered += ar is not waiting[0]
-            waiting.remove(ar)
-            length = int(ar.arlen)
-            addresses = burst_addresses(int(ar.araddr), length, int(ar.arsize), int(ar.arburst))
-            for index, address in enumerate(addresses):
-                beat = port.r_channel._transaction_obj()
-                beat.rid = int(ar.arid)
-                beat.rlast = int(index == length)
-                word = address & ~(DATA_BYTES - 1)
-                resp = self.region_resp(word)
-                beat.rresp = int(resp) if resp is not None else 0
-                beat.rdata = 0 if resp is not None else \
-                    int.from_bytes(self.read(word % self.size, DATA_BYTES), "little")
-                await port.r_channel.send(beat)
+            beats = self.rng.choice(active) if self.interleave else active[0]
+            self.interleaved += self.interleave and beats is not active[0]
+            await port.r_channel.send(beats.pop(0))
+            if not beats:
+                active.remove(beats)
+
+    def read_beats(self, ar) -> list:
+        length = int(ar.arlen)
+        beats = []
+        for index, address in enumerate(burst_addresses(int(ar.araddr), length,
+                                                        int(ar.arsize), int(ar.arburst))):
+            beat = self.read_if.r_channel._transaction_obj()
+            beat.rid = int(ar.arid)
+            beat.rlast = int(index == length)
+            word = address & ~(DATA_BYTES - 1)
+            resp = self.region_resp(word)
+            beat.rresp = int(resp) if resp is not None else 0
+            beat.rdata = 0 if resp is not None else \
+                int.from_bytes(self.read(word % self.size, DATA_BYTES), "little")
+            beats.append(beat)
+        return beats
 
     def region_resp(self, address: int):
         for start, end, resp in self.error_regions:
@@ -275,21 +298,42 @@ class DownstreamRam(AxiRam):
             raise IOError("error region")
         self.write(address % self.size, data)
 
-    def wrap_send(self, channel, field_name, pending_name):
+    def wrap_b(self):
+        # B responses wait in held_b; with reorder set they leave in random order across IDs.
+        channel = self.write_if.b_channel
         original = channel.send
 
         async def send(beat):
-            resp = getattr(self, pending_name)
-            if resp is not None:
-                setattr(beat, field_name, int(resp))
-                setattr(self, pending_name, None)
-            await original(beat)
+            if self.pending_write_resp is not None:
+                beat.bresp = int(self.pending_write_resp)
+                self.pending_write_resp = None
+            self.held_b.append(beat)
+
+        async def release():
+            while True:
+                await RisingEdge(self.write_if.clock)
+                if not int(self.dut.rst_n.value):
+                    self.held_b.clear()
+                    continue
+                if not self.held_b or (self.reorder and len(self.held_b) == 1 and
+                                       self.rng.random() < 0.5):
+                    continue
+                heads = [beat for index, beat in enumerate(self.held_b)
+                         if all(int(other.bid) != int(beat.bid)
+                                for other in self.held_b[:index])]
+                beat = self.rng.choice(heads) if self.reorder else heads[0]
+                self.reordered += beat is not self.held_b[0]
+                self.held_b.remove(beat)
+                await original(beat)
 
         channel.send = send
+        cocotb.start_soon(release())
 
     def set_backpressure(self, ready_low: float = 0.0, valid_gap: float = 0.0,
-                         aw_waits_for_w: bool = False, reorder: bool = False):
+                         aw_waits_for_w: bool = False, reorder: bool = False,
+                         interleave: bool = False):
         self.reorder = reorder
+        self.interleave = interleave
         for sink in (self.read_if.ar_channel, self.write_if.aw_channel,
                      self.write_if.w_channel):
             sink.set_pause_generator(random_pause(self.rng, ready_low) if ready_low else None)
@@ -449,12 +493,14 @@ class IommuEnv(uvm_env):
 
     def set_backpressure(self, up_valid_gap=0.0, up_ready_low=0.0, down_ready_low=0.0,
                          down_valid_gap=0.0, aw_waits_for_w=False, pte_ready_low=0.0,
-                         pte_out_of_order=False, pte_r_gap=0.0, down_reorder=False):
+                         pte_out_of_order=False, pte_r_gap=0.0, down_reorder=False,
+                         down_interleave=False):
         """Random valid gaps and ready-low cycles; no argument turns them all off."""
         for master in self.masters:
             master.set_backpressure(up_valid_gap, up_ready_low)
         for ram in self.rams:
-            ram.set_backpressure(down_ready_low, down_valid_gap, aw_waits_for_w, down_reorder)
+            ram.set_backpressure(down_ready_low, down_valid_gap, aw_waits_for_w, down_reorder,
+                                 down_interleave)
         ar = self.pte_memory.ar_channel
         ar.set_pause_generator(random_pause(self.pte_memory.rng, pte_ready_low)
                                if pte_ready_low else None)
@@ -586,6 +632,7 @@ class IommuEnv(uvm_env):
         for name, value in sb.summary().items():
             metric(f"scoreboard_{name}", value)
         metric("downstream_reads_reordered", sum(ram.reordered for ram in self.rams))
+        metric("downstream_beats_interleaved", sum(ram.interleaved for ram in self.rams))
         if sb.errors:
             shown = "\n".join(sb.errors[:20])
             raise AssertionError(f"{len(sb.errors)} errors, first ones:\n{shown}")
