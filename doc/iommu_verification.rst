@@ -106,7 +106,8 @@ prints its figures as ``METRIC`` lines.
    * - ``LatencyTest``
      - per channel, micro-TLB hit, shared-TLB hit and a three-level walk at the 20-cycle
        memory, with and without downstream AxREADY held low, one address per cycle on hits,
-       and the cycles R, W and B add
+       the cycles R, W and B add, a display walk hit by the camera under one context, and
+       one PSCID over two roots kept apart
    * - ``MissTogetherTest``
      - three-level walks started in one cycle on the display AR and both camera channels, on
        both display channels, on both camera channels and on all four (review row I1)

@@ -307,7 +307,8 @@ class DeviceSetup(IommuTest):
 @pyuvm.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 class LatencyTest(DeviceSetup):
     """Micro-TLB hit, shared-TLB hit and three-level walk per channel at a 20-cycle PTE
-    memory, with and without downstream backpressure, and one address per cycle on hits."""
+    memory, with and without downstream backpressure, one address per cycle on hits, and a
+    translation shared by two devices under one context but not under one PSCID alone."""
 
     async def body(self):
         settings = self.settings
@@ -356,6 +357,45 @@ class LatencyTest(DeviceSetup):
             if accept_gap != 1 or issue_gap != 1:
                 self.error(f"{label}: hits not taken one per cycle, largest gaps: accept "
                            f"{accept_gap}, downstream issue {issue_gap}")
+
+        # One PSCID over two roots keeps translations apart, and one context shares them. The
+        # camera takes PSCID 1 with another root before the display's walk, so the walk's leaf
+        # is cached for the display alone, and a command comes before the camera reuses the
+        # PSCID for the display's address space, as the driver rule asks.
+        limit = settings["stlb_hit"]
+        key = settings["other_root_key"]
+        page = self.fresh_page(DISPLAY)
+        before = set(env.tables.words)
+        other_root = sv39.satp_value(sv39.SATP_MODE_SV39, DISPLAY_PSCID,
+                                     sv39.satp_ppn(env.tables.context(key)))
+        self.layout.map_pages(key, page, 1)
+        for address, value in env.tables.words.items():
+            if address not in before:
+                env.write_pte(address, value)
+        await env.program_device(CAMERA, MODE_SV39, other_root)
+        await self.measure(DISPLAY, False, page)
+        reads = len(env.pte_reads)
+        separate = await self.measure(CAMERA, False, page + 0x80)
+        walked = len(env.pte_reads) - reads
+        metric("latency_camera_same_pscid_other_root", separate)
+        metric("latency_camera_pte_reads_same_pscid_other_root", walked)
+        if not walked:
+            self.error("camera under the display's PSCID with another root took the display's "
+                       "translation without a walk")
+
+        await env.command(use_pscid=True, pscid=DISPLAY_PSCID)
+        await env.program_device(CAMERA, MODE_SV39, self.contexts[DISPLAY])
+        page = self.fresh_page(DISPLAY)
+        await self.measure(DISPLAY, False, page)
+        reads = len(env.pte_reads)
+        shared = await self.measure(CAMERA, False, page + 0x40)
+        walked = len(env.pte_reads) - reads
+        metric("latency_camera_hit_on_display_walk_one_context", shared)
+        metric("latency_camera_pte_reads_one_context", walked)
+        if shared is None or shared > limit or walked:
+            self.error(f"camera under the display's context: latency {shared} with {walked} "
+                       f"PTE reads, a shared-TLB hit within {limit} and no walk expected")
+        await env.program_device(CAMERA, MODE_SV39, self.contexts[CAMERA])
 
         # R, W and B with every ready high
         for kind in ("r", "w", "b"):
