@@ -117,7 +117,9 @@ prints its figures as ``METRIC`` lines.
    * - ``FaultTest``
      - causes 256 (Off and reserved), 260, 12, 13, 15, and 1, 5, 7 at each level, errors
        among other IDs and the same ID with R gaps downstream, SLVERR and DECERR passed
-       through, the queue past 8 records with its overflow, clear and ``irq``
+       through, the queue past 8 records with its overflow, clear and ``irq``, and the record
+       order of four channels faulting in one cycle (a figure, because the records need not
+       be made in one cycle)
    * - ``ContextChangeTest``
      - context writes in both word orders with misses between them, contexts whose own MODE
        field differs, Bare, Off and Sv39 changes under traffic, and one PSCID naming another

@@ -561,6 +561,23 @@ class FaultTest(DeviceSetup):
         info = await env.read_register(iommu.REG_FQ_HEAD_INFO)
         if info:
             self.error(f"FQ_HEAD_INFO {info:#x} with the queue empty")
+
+        # Four channels faulting in one cycle. Their records enter in channel order only if
+        # they are made in one cycle, which the block does not promise, so the order is a
+        # figure and not a check.
+        await env.program_device(DISPLAY, MODE_OFF)
+        for device in (DISPLAY, CAMERA):
+            env.masters[device].read(0x5000, 0, ident=1)
+            env.masters[device].write(0x6000, [4], ident=2)
+        await env.wait_idle(500)
+        accepts = {txn.accept for txn in env.scoreboard.all_txns[-4:]}
+        records, _ = await self.check_fault_queue_empty("one_cycle")
+        metric("fault_one_cycle_accepts", len(accepts))
+        metric("fault_one_cycle_record_order",
+               ",".join(f"{record.device}{'w' if record.write else 'r'}" for record in records))
+        if len(records) != 4:
+            self.error(f"four faults in one cycle left {len(records)} records")
+        await env.program_device(DISPLAY, MODE_SV39, self.contexts[DISPLAY])
         await env.program_device(CAMERA, MODE_SV39, self.contexts[CAMERA])
 
         # Bursts that cross a page, and ones that only reach its end
