@@ -115,7 +115,8 @@ prints its figures as ``METRIC`` lines.
      - W before AW, AW before W, W held back upstream, an AWREADY that waits for WVALID, and
        an error AW between translated ones
    * - ``FaultTest``
-     - causes 256 (Off and reserved), 260, 12, 13, 15, and 1, 5, 7 at each level, errors
+     - causes 256 (Off and reserved), 260, 12, 13, 15 in U and S mode with SUM clear and
+       set, and 1, 5, 7 at each level, errors
        among other IDs and the same ID with R gaps downstream, SLVERR and DECERR passed
        through, the queue past 8 records with its overflow, clear and ``irq``, and the record
        order of four channels faulting in one cycle (a figure, because the records need not

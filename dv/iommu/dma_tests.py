@@ -623,6 +623,31 @@ class FaultTest(DeviceSetup):
                 await self.expect_records(f"page_{DEVICE_LABELS[device]}_{batch // 6}",
                                           expected)
 
+        # S-mode devices, with SUM clear and set
+        super_rx = PTE_V | PTE_R | PTE_X | PTE_A | PTE_D
+        for device in (DISPLAY, CAMERA):
+            user = self.page(device, USER_RW | PTE_X)
+            supervisor = self.page(device, SUPER_RW)
+            supervisor_code = self.page(device, super_rx)
+            for sum_bit, cases in (
+                    (0, [(False, supervisor, 0b010, None), (True, supervisor, 0b010, None),
+                         (False, supervisor_code, PROT_FETCH, None),
+                         (False, user, 0b010, 13), (True, user, 0b010, 15),
+                         (False, user, PROT_FETCH, 12)]),
+                    (1, [(False, user, 0b010, None), (True, user, 0b010, None),
+                         (False, user, PROT_FETCH, 12), (False, supervisor, 0b010, None)])):
+                await env.program_device(device, MODE_SV39, priv_s=1, sum_bit=sum_bit)
+                expected = []
+                for write, vaddr, prot, cause in cases:
+                    issue(env, device, write, vaddr + 8 * rng.randrange(32), rng.randrange(4),
+                          ident=rng.randrange(16), prot=prot)
+                    if cause is not None:
+                        expected.append(cause)
+                await env.wait_idle(2000)
+                await self.expect_records(f"supervisor_{DEVICE_LABELS[device]}_sum{sum_bit}",
+                                          expected)
+            await env.program_device(device, MODE_SV39)
+
         # Access faults from an error on a PTE read, at each level
         for device in (DISPLAY, CAMERA):
             for level in (2, 1, 0):
