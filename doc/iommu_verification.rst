@@ -126,10 +126,10 @@ prints its figures as ``METRIC`` lines.
        field differs, Bare, Off and Sv39 changes under traffic, and one PSCID naming another
        address space on each device (review row I3)
    * - ``RandomTest``
-     - random INCR, FIXED and WRAP bursts of every size from both devices over 4 KiB, 64 KiB
-       and 2 MiB pages, holes and PTE read errors, leaf PTE changes each followed by a command
-       of a random form, mode changes, responses reordered and read beats interleaved
-       downstream, on fixed seeds
+     - random INCR, FIXED and WRAP bursts of every size from both devices over 4 KiB (some
+       global), 64 KiB, 2 MiB and 1 GiB pages, holes and PTE read errors, leaf PTE changes each
+       followed by a command of a random form, mode changes, responses reordered and read
+       beats interleaved downstream, on fixed seeds
 
 Targets
 -------

@@ -16,7 +16,7 @@ from bg_iommu_model.model import (BURST_FIXED, BURST_INCR, BURST_WRAP, CAUSE_DIS
 from bg_iommu_model.tables import SUPER_RW, USER_RW, USER_RX
 from bg_iommu_tb import IommuEnv, burst_addresses, metric
 from bg_model import sv39
-from bg_model.sv39 import PTE_A, PTE_D, PTE_R, PTE_U, PTE_V, PTE_W, PTE_X
+from bg_model.sv39 import PTE_A, PTE_D, PTE_G, PTE_R, PTE_U, PTE_V, PTE_W, PTE_X
 from cocotbext.axi import AxiResp
 
 CASES = json.loads((Path(__file__).resolve().parents[1] / "tests" / "cases" /
@@ -924,8 +924,10 @@ DATA_LANES = 8
 
 @pyuvm.test(timeout_time=TIMEOUT_MS * 6, timeout_unit="ms")
 class RandomTest(DeviceSetup):
-    """Random bursts of every kind from both devices with page-table changes, each followed
-    by a covering command, and device mode changes, on fixed seeds."""
+    """Random bursts of every kind from both devices over 4 KiB (some global), 64 KiB, 2 MiB
+    and 1 GiB pages, with leaf PTE changes each followed by a command of a random form (a
+    PSCID-only command leaves a global page's old translation legal), and mode changes, on
+    fixed seeds."""
 
     async def body(self):
         for seed in seeds_to_run(self.settings):
@@ -948,7 +950,7 @@ class RandomTest(DeviceSetup):
                     layout.map_pages(pscid, vaddr, 1, rng.choice(partial))
                 bad.append(vaddr)
                 continue
-            layout.map_pages(pscid, vaddr, 1, USER_RW | PTE_X)
+            layout.map_pages(pscid, vaddr, 1, USER_RW | PTE_X | (PTE_G if page % 4 == 3 else 0))
             good.append(vaddr)
             self.remappable.append((device, vaddr))
         napot = region + (1 << 21)
@@ -958,6 +960,10 @@ class RandomTest(DeviceSetup):
         paddr = layout.frames(512, align=1 << 21)
         self.env.tables.map(pscid, mega, paddr, "2m", USER_RW | PTE_X)
         good += [mega + rng.randrange(512) * FRAME for _ in range(4)]
+        giga = layout.region()
+        self.env.tables.map(pscid, giga, layout.frames(1 << 18, align=1 << 30), "1g",
+                            USER_RW | PTE_X)
+        good += [giga + rng.randrange(1 << 18) * FRAME for _ in range(4)]
         broken = region + (8 << 21)
         layout.map_pages(pscid, broken, 1, USER_RW)
         self.env.pte_error(self.env.tables.pte_address(pscid, broken, 0, False))
