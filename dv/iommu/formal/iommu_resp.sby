@@ -1,0 +1,22 @@
+[options]
+mode bmc
+depth 20
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D FORMAL --top bg_iommu_resp_formal bg_pkg.sv bg_iommu_pkg.sv bg_iommu_chan_if.sv bg_iommu_slice.sv bg_iommu_resp.sv bg_iommu_slice_checker.sv bg_iommu_slice_bind.sv bg_iommu_resp_checker.sv bg_iommu_resp_bind.sv bg_iommu_resp_formal.sv
+prep -top bg_iommu_resp_formal
+
+[files]
+rtl/bg_pkg.sv
+rtl/iommu/bg_iommu_pkg.sv
+rtl/iommu/bg_iommu_chan_if.sv
+rtl/iommu/bg_iommu_slice.sv
+rtl/iommu/bg_iommu_resp.sv
+rtl/iommu/check/bg_iommu_slice_checker.sv
+rtl/iommu/check/bg_iommu_slice_bind.sv
+rtl/iommu/check/bg_iommu_resp_checker.sv
+rtl/iommu/check/bg_iommu_resp_bind.sv
+dv/iommu/formal/bg_iommu_resp_formal.sv
