@@ -1,5 +1,5 @@
 [options]
-mode cover
+mode bmc
 depth 20
 
 [engines]
@@ -19,4 +19,4 @@ rtl/iommu/check/bg_iommu_slice_checker.sv
 rtl/iommu/check/bg_iommu_slice_bind.sv
 rtl/iommu/check/bg_iommu_resp_checker.sv
 rtl/iommu/check/bg_iommu_resp_bind.sv
-dv/iommu/formal/bg_iommu_resp_formal.sv
+dv/formal/bg_iommu_resp_formal.sv

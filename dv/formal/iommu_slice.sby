@@ -13,4 +13,4 @@ prep -top bg_iommu_slice_formal
 rtl/iommu/bg_iommu_slice.sv
 rtl/iommu/check/bg_iommu_slice_checker.sv
 rtl/iommu/check/bg_iommu_slice_bind.sv
-dv/iommu/formal/bg_iommu_slice_formal.sv
+dv/formal/bg_iommu_slice_formal.sv

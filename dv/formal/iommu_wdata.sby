@@ -1,9 +1,9 @@
 [options]
-mode cover
+mode bmc
 depth 20
 
 [engines]
-smtbmc yices
+abc bmc3
 
 [script]
 read_slang -D FORMAL --top bg_iommu_wdata_formal bg_pkg.sv bg_iommu_pkg.sv bg_iommu_wout_if.sv bg_iommu_slice.sv bg_iommu_wdata.sv bg_iommu_slice_checker.sv bg_iommu_slice_bind.sv bg_iommu_wdata_checker.sv bg_iommu_wdata_bind.sv bg_iommu_wdata_formal.sv
@@ -19,4 +19,4 @@ rtl/iommu/check/bg_iommu_slice_checker.sv
 rtl/iommu/check/bg_iommu_slice_bind.sv
 rtl/iommu/check/bg_iommu_wdata_checker.sv
 rtl/iommu/check/bg_iommu_wdata_bind.sv
-dv/iommu/formal/bg_iommu_wdata_formal.sv
+dv/formal/bg_iommu_wdata_formal.sv
