@@ -81,6 +81,8 @@ The scoreboard checks:
 - that an error response follows every earlier response of its channel, that nothing later
   on the channel is issued before it, and that no error R beat falls inside a downstream burst
 - fault records read through the registers against the error transactions, in channel order
+- that no transaction still open when a command is seen complete carries a translation that
+  only an image from before the command explains
 - PTE reads as single-beat 8-byte reads, ARPROT and ARCACHE 0, one outstanding per ID
 - DEV0_BUSY and DEV1_BUSY in every STATUS read against the open transactions, where none
   opened or closed within a cycle of the setup phase
@@ -194,8 +196,8 @@ failure stays until the document or the design changes.
 
 What the tests leave out:
 
-- Command completion is taken from polled STATUS reads, so the drain rule of commands (review
-  rows I4 and I5) is checked only loosely here.
+- Command completion is taken from polled STATUS reads, a few cycles after it happens, so
+  the drain rule of commands (review rows I4 and I5) is checked a little loosely here.
 - The random test changes leaf PTEs only, and the model's one-image walk relies on it.
 - An overflowed fault queue drops records that the random test then cannot check (3 rounds of
   36).

@@ -730,8 +730,8 @@ class IommuEnv(uvm_env):
                 self.model.register_write(cycle, address, int(dut.pwdata.value))
             elif address == iommu.REG_STATUS:
                 status = int(dut.prdata.value)
-                if not status & iommu.STATUS_CMD_BUSY:
-                    self.model.command_idle(cycle)
+                if not status & iommu.STATUS_CMD_BUSY and self.model.command_idle(cycle):
+                    self.scoreboard.command_done(cycle)
                 self.check_device_busy(status, cycle)
             if int(dut.pslverr.value):
                 sb.error(f"cycle {cycle}: PSLVERR on {address:#x}")

@@ -186,3 +186,15 @@ def test_record_read_before_its_error_response():
         sb.up_r(0, 3, 0, 2, beat, 30 + beat)
     sb.check_drained()
     assert sb.errors == [] and sb.unread_records() == []
+
+
+def test_stale_translation_open_at_command_completion():
+    model, history, leaf = setup()
+    sb = DmaScoreboard(model)
+    sb.up_address(0, False, fields(length=0), 20)
+    sb.down_address(0, False, 1, 1, payload(PADDR, 0), 21)
+    history.write(30, leaf, sv39.make_pte(0xD0000, USER_RW))
+    model.register_write(40, iommu.REG_CMD, 0)
+    assert model.command_idle(50)
+    sb.command_done(50)
+    assert any("still open" in error for error in sb.errors)

@@ -268,11 +268,16 @@ class IommuModel:
                                          bool(value & CMD_USE_PSCID), self.cmd_pscid,
                                          cycle, ignored=busy))
 
-    def command_idle(self, cycle: int):
-        """STATUS read with CMD_BUSY clear in `cycle`: every earlier command has completed."""
+    def command_idle(self, cycle: int) -> List[Command]:
+        """STATUS read with CMD_BUSY clear in `cycle`: every earlier command has completed.
+        Returns the commands seen complete for the first time."""
+        finished = []
         for command in self.commands:
             if command.done is None and command.written < cycle:
                 command.done = cycle
+                if not command.ignored:
+                    finished.append(command)
+        return finished
 
     def reset(self, cycle: int):
         for device in self.devices:

@@ -292,6 +292,19 @@ class DmaScoreboard:
         txn.resp = resp
         self.complete(txn, cycle)
 
+    # COMMANDS
+    def command_done(self, cycle: int):
+        """A command was seen complete in `cycle`. A transaction still open then must not
+        carry a translation that only an image from before the command explains."""
+        stale = self.model.stale_outcomes
+        for txn in self.all_txns:
+            if txn.completed is None and txn.outcome is not None:
+                problem = self.model.check(txn, txn.outcome, cycle + 1)
+                if problem:
+                    self.error(f"still open when a command completed by cycle {cycle}: "
+                               f"{problem}")
+        self.model.stale_outcomes = stale
+
     # FAULT RECORDS
     def early_record(self, key, record: FaultRecord, cycle: int) -> bool:
         """A record read before its transaction's error response, which the queue allows
