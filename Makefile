@@ -114,6 +114,7 @@ $(FORMAL_TARGETS): formal-%:
 # Rows caught by a unit testbench run in CI. Rows that need a top-level test run outside it.
 mutants:
 	$(PYTHON) scripts/mutants.py run-all --scope unit --jobs $(MUTANT_JOBS)
+	$(PYTHON) scripts/mutants.py --block iommu run-all --scope unit --jobs $(MUTANT_JOBS)
 
 mutants-top:
 	$(PYTHON) scripts/mutants.py run-all --scope top --jobs $(MUTANT_JOBS)
