@@ -51,7 +51,8 @@ test uses it.
        outstanding, AW and W of each write delayed on their own, random valid gaps and ready
        low cycles
    * - ``DownstreamRam`` (x2)
-     - cocotbext-axi ``AxiRam`` on each downstream port, with SLVERR and DECERR regions,
+     - cocotbext-axi ``AxiRam`` on each downstream port, with SLVERR, DECERR and EXOKAY
+       regions,
        random ready and valid gaps, AxREADY held low on demand, an AWREADY that waits for
        WVALID, read bursts and B responses of different IDs out of order, and interleaved read
        beats of different IDs
@@ -118,11 +119,10 @@ prints its figures as ``METRIC`` lines.
        an error AW between translated ones
    * - ``FaultTest``
      - causes 256 (Off and reserved), 260, 12, 13, 15 in U and S mode with SUM clear and
-       set, and 1, 5, 7 at each level, errors
-       among other IDs and the same ID with R gaps downstream, SLVERR and DECERR passed
-       through, the queue past 8 records with its overflow, clear and ``irq``, and the record
-       order of four channels faulting in one cycle (a figure, because the records need not
-       be made in one cycle)
+       set, and 1, 5, 7 at each level, errors among other IDs and the same ID with R gaps
+       downstream, SLVERR, DECERR and EXOKAY passed through, the queue past 8 records with
+       its overflow, clear and ``irq``, and the record order of four channels faulting in one
+       cycle (a figure, because the records need not be made in one cycle)
    * - ``ContextChangeTest``
      - context writes in both word orders with misses between them, contexts whose own MODE
        field differs, Bare, Off and Sv39 changes under traffic, and one PSCID naming another
@@ -187,8 +187,8 @@ from random initial state with the checkers bound. Every latency figure meets it
        STATUS read that found it done), no outcome that needed an old image
 
 Every fault cause came back as the model predicted, the queue kept the first eight of twelve
-records and set its overflow flag, and downstream SLVERR and DECERR passed through with no
-record.
+records and set its overflow flag, and downstream SLVERR, DECERR and EXOKAY passed through
+with no record. Four channels faulting in one cycle left their records in channel order.
 
 Each of the seven tests still fails on one point. The PTE port's reads carry ARCACHE 2 and
 ARPROT 1, and Bluegrass IOMMU interface states 0 for both. The tests keep that check, and the

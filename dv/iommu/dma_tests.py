@@ -683,20 +683,21 @@ class FaultTest(DeviceSetup):
             await self.expect_records(f"mixed_ids_{DEVICE_LABELS[device]}", expected)
         env.set_backpressure()
 
-        # Downstream SLVERR and DECERR pass through with no record
+        # Downstream SLVERR, DECERR and EXOKAY pass through with no record
+        answers = ((AxiResp.SLVERR, 0), (AxiResp.DECERR, 0), (AxiResp.EXOKAY, 1))
         for device in (DISPLAY, CAMERA):
-            vaddr = self.fresh_page(device, pages=2)
-            for page, resp in ((0, AxiResp.SLVERR), (1, AxiResp.DECERR)):
+            vaddr = self.fresh_page(device, pages=len(answers))
+            for page, (resp, lock) in enumerate(answers):
                 paddr = self.layout.paddr(self.pscids[device], vaddr + page * FRAME)
                 env.rams[device].error_regions.append((paddr, paddr + FRAME, resp))
                 for write in (False, True):
-                    issue(env, device, write, vaddr + page * FRAME, 3, ident=4)
+                    issue(env, device, write, vaddr + page * FRAME, 3, ident=4, lock=lock)
         await env.wait_idle(2000)
-        passed = [txn.resp for txn in env.scoreboard.all_txns[-8:]]
+        passed = sorted(txn.resp for txn in env.scoreboard.all_txns[-4 * len(answers):])
+        expected = sorted(int(resp) for resp, _ in answers for _ in range(4))
         metric("fault_downstream_resps", ",".join(str(resp) for resp in passed))
-        if sorted(passed) != [AxiResp.SLVERR] * 4 + [AxiResp.DECERR] * 4:
-            self.error(f"downstream error responses gave {passed} upstream, four SLVERR and "
-                       f"four DECERR expected")
+        if passed != expected:
+            self.error(f"downstream responses gave {passed} upstream, {expected} expected")
         await self.expect_records("downstream_error", [])
 
         # Fault queue past full, overflow and its clear
