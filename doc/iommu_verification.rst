@@ -52,10 +52,9 @@ test uses it.
        low cycles
    * - ``DownstreamRam`` (x2)
      - cocotbext-axi ``AxiRam`` on each downstream port, with SLVERR, DECERR and EXOKAY
-       regions,
-       random ready and valid gaps, AxREADY held low on demand, an AWREADY that waits for
-       WVALID, read bursts and B responses of different IDs out of order, and interleaved read
-       beats of different IDs
+       regions, random ready and valid gaps, AxREADY held low on demand, an AWREADY that
+       waits for WVALID, read bursts and B responses of different IDs out of order, and
+       interleaved read beats of different IDs
    * - PTE memory
      - the TLB block's ``PageTableRam`` on ``pte_axi``, fixed or random latency, SLVERR words
    * - APB driver
