@@ -89,9 +89,10 @@ Signal                      Width Direction Meaning
 ``qactive``                 1     out       Q-Channel activity, combinational
 =========================== ===== ========= ===============================================
 
-The PTE port follows the TLB block's AXI read port: single-beat 8-byte reads with ARID equal
-to the walker index, at most one read outstanding per ID, ``arprot`` 0 and ``arcache`` 0.
-Walker 0 reads for the display and walker 1 for the camera.
+The PTE port is the TLB block's AXI read port (see Bluegrass-TLB interface, AXI read port):
+single-beat 8-byte INCR reads with ARID equal to the walker index, at most one read
+outstanding per ID, ``arcache`` 0010 (normal, non-cacheable) and ``arprot`` 001
+(privileged, secure, data). Walker 0 reads for the display and walker 1 for the camera.
 
 Address translation
 -------------------
