@@ -240,3 +240,70 @@ tests are in ``dv/unit``. The Murphi models are in ``model`` and run by ``make m
      - The note gives that boundary. The design was not changed.
      - ``GlobalPreemptTest`` (global fence from two cycles before to two cycles after the
        other fence would be done), ``ArreadyRandomTest``
+
+IOMMU plan
+----------
+
+The IOMMU's plan was reviewed in the same way by a reviewer who read the requirements, the
+translation block's plan and interface note, and the IOMMU plan. The rows below held for the
+plan and were fixed in it before any IOMMU RTL was written. IOMMU top-level tests are in
+``dv/iommu``, and the TLB block's tests in ``dv/top``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - I1
+     - The camera's AR and AW miss in one cycle and take both walkers, so a display AR miss
+       waits for a whole walk and answers near cycle 135 against 70.
+     - serious
+     - The miss tracker's ``WALKER_PER_HART`` parameter ties walker d to the ports of device
+       d (off in the TLB block). A device whose two channels miss at once is served one walk
+       after the other, and the latency table states that case.
+     - ``MissTogetherTest`` (IOMMU), ``miss_tracker_tied`` proof, the TLB block's tests
+       unchanged
+   * - I2
+     - A micro-TLB hit's response is valid in cycle 1 and the front end registers it, so the
+       downstream AxVALID rises in cycle 2, one cycle over every row of the latency table.
+     - serious
+     - With an empty output queue the downstream address is driven from the core's response
+       flops in the response cycle and queued only when AxREADY is low. ``rsp_ready`` stays
+       high while the queue has room, so nothing is withdrawn.
+     - ``LatencyTest`` (IOMMU, with and without downstream backpressure), the AXI
+       stability checkers
+   * - I3
+     - A driver moves the display from one ASID and root to another with two 32-bit writes,
+       and a miss between them walks the new root under the old ASID and caches it.
+     - serious
+     - The context's low word goes to a shadow register, and the whole context takes effect
+       on the write of the high word.
+     - ``ContextChangeTest`` (misses between the two writes, in both orders)
+   * - I4
+     - Downstream issue stops at a command's acceptance until older transactions drain, but
+       an older translation queued behind a presented one is never issued, so the command
+       never completes and the channel stops.
+     - serious
+     - Only translations taken after the boundary are held back. Older ones, queued or
+       presented, issue as usual, and a presented AxVALID is never lowered.
+     - ``CommandDrainTest``, the channel model's planted fault (deadlock),
+       ``iommu_channel`` proofs
+   * - I5
+     - A response taken in the acceptance cycle of an address command still carries the
+       stale translation. Counted as newer, it waits in the output queue while the command
+       completes and then issues to the freed page.
+     - serious
+     - Every translation taken up to and including the cycle of the core's done counts as
+       older than the command, and completion waits for all of them.
+     - ``CommandDrainTest`` (take in the acceptance cycle and in every cycle up to done),
+       the channel model's planted fault, ``iommu_channel`` proofs
+   * - I6
+     - The core's interface said that fetch ports carry only execute, but the IOMMU sends
+       reads on ports 0 and 2.
+     - minor
+     - The TLB block's interface note states that every port takes every access type.
+     - ``AccessTypePortTest`` (TLB block, both builds)
