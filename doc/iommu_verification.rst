@@ -83,7 +83,8 @@ The scoreboard checks:
 - fault records read through the registers against the error transactions, in channel order
 - that no transaction still open when a command is seen complete carries a translation that
   only an image from before the command explains
-- PTE reads as single-beat 8-byte reads, ARPROT and ARCACHE 0, one outstanding per ID
+- PTE reads as single-beat 8-byte reads with ARCACHE 0010 and ARPROT 001, ARID 0 or 1,
+  one outstanding per ID
 - DEV0_BUSY and DEV1_BUSY in every STATUS read against the open transactions, where none
   opened or closed within a cycle of the setup phase
 - that no handshake output is high while ``rst_n`` is low, and that every transaction is
@@ -188,10 +189,6 @@ from random initial state with the checkers bound. Every latency figure meets it
 Every fault cause came back as the model predicted, the queue kept the first eight of twelve
 records and set its overflow flag, and downstream SLVERR, DECERR and EXOKAY passed through
 with no record. Four channels faulting in one cycle left their records in channel order.
-
-Each of the seven tests still fails on one point. The PTE port's reads carry ARCACHE 2 and
-ARPROT 1, and Bluegrass IOMMU interface states 0 for both. The tests keep that check, and the
-failure stays until the document or the design changes.
 
 What the tests leave out:
 

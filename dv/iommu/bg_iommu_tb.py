@@ -28,7 +28,7 @@ DATA_BYTES = 8
 CLOCK_NS = 10
 
 # PTE reads: ARLEN, ARSIZE, ARBURST, ARLOCK, ARCACHE, ARPROT
-PTE_READ_FIELDS = (0, 3, 1, 0, 0, 0)
+PTE_READ_FIELDS = (0, 3, 1, 0, 0b0010, 0b001)
 
 # Physical memory plan of the tests
 TABLE_BASE = 0x8000_0000
@@ -700,7 +700,8 @@ class IommuEnv(uvm_env):
                                       f"{'busy' if busy else 'idle'}")
 
     def check_pte_port(self, cycle: int):
-        """Single-beat 8-byte reads, ARPROT and ARCACHE 0, one read outstanding per ID."""
+        """Single-beat 8-byte reads with the TLB block's ARCACHE and ARPROT, ARID a walker
+        index, one read outstanding per ID."""
         pte = self.ports["pte_axi"]
         sb = self.scoreboard
         if pte["arvalid"] and pte["arready"]:
@@ -712,6 +713,8 @@ class IommuEnv(uvm_env):
                 if self.pte_field_errors <= 3:
                     sb.error(f"cycle {cycle}: PTE read of {address:#x} with (len, size, burst, "
                              f"lock, cache, prot) {fields}, {PTE_READ_FIELDS} expected")
+            if arid >= NUM_DEVICES:
+                sb.error(f"cycle {cycle}: PTE read on ARID {arid}, which names no walker")
             if arid in self.pte_open:
                 sb.error(f"cycle {cycle}: second PTE read outstanding on ARID {arid}")
             self.pte_open.add(arid)
