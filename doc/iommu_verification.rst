@@ -161,7 +161,8 @@ Results
 -------
 
 These figures come from one run of every test on the seeds in ``dv/tests/cases/iommu.json``,
-from random initial state with the checkers bound. Every latency figure meets its target.
+from random initial state with the checkers bound. All seven tests pass, and every latency
+figure meets its target.
 
 .. list-table::
    :header-rows: 1
@@ -176,15 +177,19 @@ from random initial state with the checkers bound. Every latency figure meets it
      - 1
    * - cycles added by R, W and B, at most
      - 1, 1 and 1
+   * - camera access to a page the display walked, one context on both
+     - 3 cycles, no PTE read
+   * - the same with the display's PSCID over another root
+     - 66 cycles, 3 PTE reads
    * - walks started in one cycle, first walk of each device
      - 66 to 68 cycles
    * - the same, second walk of a device
      - 134 to 136 cycles
    * - streaming, 16 KiB read and 8 KiB written under backpressure
-     - 2,985 cycles (display 5.49 and camera 2.74 bytes per cycle)
+     - 2,986 cycles (display 5.49 and camera 2.74 bytes per cycle)
    * - random test, three seeds of 960 transactions
-     - 183 error responses, 60 commands (longest 132 cycles from the CMD write to the
-       STATUS read that found it done), no outcome that needed an old image
+     - 213 error responses, 56 commands (longest 132 cycles from the CMD write to the
+       STATUS read that found it done), 5 outcomes legal only from an image before a change
 
 Every fault cause came back as the model predicted, the queue kept the first eight of twelve
 records and set its overflow flag, and downstream SLVERR, DECERR and EXOKAY passed through
@@ -195,5 +200,5 @@ What the tests leave out:
 - Command completion is taken from polled STATUS reads, a few cycles after it happens, so
   the drain rule of commands (review rows I4 and I5) is checked a little loosely here.
 - The random test changes leaf PTEs only, and the model's one-image walk relies on it.
-- An overflowed fault queue drops records that the random test then cannot check (3 rounds of
+- An overflowed fault queue drops records that the random test then cannot check (4 rounds of
   36).
