@@ -398,7 +398,11 @@ module bg_miss_tracker
     end
   end
 
-  assign start_walker = WALKER_PER_HART ? walker_index_t'(probe_hart) : first_free;
+  if (WALKER_PER_HART) begin : g_start_own_walker
+    assign start_walker = walker_index_t'(probe_hart);
+  end else begin : g_start_first_free
+    assign start_walker = first_free;
+  end
 
   always_comb begin
     walk_start = '0;
