@@ -8,3 +8,7 @@ lint_off -rule UNUSEDSIGNAL -file "*bg_wc_probe_if.sv" -match "*'vpn'[8:0]*"
 
 // The bound checker reads the SLOT_WAIT flags only in its two-walker twins.
 lint_off -rule UNUSEDSIGNAL -file "*bg_bound_checker.sv" -match "*'slot_waiting'*"
+
+// With WALKER_PER_HART set, as in the IOMMU, every slot starts on its own hart's walker, so the
+// first free walker is unread.
+lint_off -rule UNUSEDSIGNAL -file "*bg_miss_tracker.sv" -match "*'first_free'*"
