@@ -7,6 +7,10 @@ page-table walkers that read PTEs over a read-only AXI4 port. An ordering engine
 SFENCE.VMA from either hart to every structure, and a Q-Channel lets the power controller stop
 the block when it is idle. The RTL is SystemVerilog and targets ASAP7 at 333 MHz.
 
+The repository also holds the Bluegrass IOMMU, a companion block of its own that translates
+the display and camera DMA through the same Sv39 page tables with the same translation units
+(see IOMMU below).
+
 ```
              hart 0                               hart 1
    fetch   data   satp  fence            fetch   data   satp  fence
@@ -36,9 +40,17 @@ the block when it is idle. The RTL is SystemVerilog and targets ASAP7 at 333 MHz
 
 ## Release 1.0
 
-This commit is release 1.0. Both builds pass `make pnr` and `make gates-routed` on its RTL,
-every target of the requirements is given beside its figure and make target under Measured
-results, and no known issue is a data corruption, a lost or duplicated response or a hang.
+The TLB block was released as 1.0 at an earlier commit, on which both builds passed `make pnr`
+and `make gates-routed`. Since then its RTL has gained the miss tracker's `WALKER_PER_HART`
+parameter, which `bg_tlb_top` leaves off, and a flop branch of the SRAM wrapper for arrays of
+at most 4,096 bits, which neither build takes. With the parameter off the miss tracker was
+checked equivalent to the released one by a Yosys equivalence run, and lint, elaboration,
+every test but the cross-checks, `make formal` and `make coverage` were rerun on this RTL (see
+Measured results). `make synth` gives slightly different cell counts and slack, because the
+technology mapping follows the changed names and order. `make pnr` and `make gates-routed`
+were not rerun on this RTL. Every target of the requirements is given beside its figure and
+make target under Measured results, and no known issue is a data corruption, a lost or
+duplicated response or a hang.
 
 ## Features
 
@@ -147,9 +159,10 @@ proofs, the coverage rules and the activity trace are in
 ## Measured results
 
 Figures from `make test` (both builds, random initial state, assertions on), `make coverage`,
-`make formal`, `make formal-extra`, `make mutants`, `make mutants-top`, `make model`,
-`make soak`, `make qemu`, `make synth`, `make gates`, `make pnr` and `make gates-routed`, all
-on the RTL of this commit. `make model` and `make soak` ran on this commit's code.
+`make formal`, `make mutants`, `make model`, `make qemu` and `make synth` are on the RTL of this
+commit. Figures from `make formal-extra`, `make mutants-top`, `make soak`, `make gates`,
+`make pnr` and `make gates-routed` were measured on the RTL of release 1.0, which differs from
+this commit's only as the Release 1.0 section says, and were not rerun.
 Latencies are in cycles from the cycle the request or fence is presented with ready high, and
 the memory returns each R beat 20 cycles after the AR transfer.
 
@@ -177,11 +190,11 @@ the memory returns each R beat 20 cycles after the AR transfer.
 | Q-Channel accept after QREQn falls, idle block | none | 4 | 4 | `test` (`QChannelIdleTest`) |
 | shared-TLB and walk-cache read fraction, two-hart trace | 0.15 at most | 0.0025 | 0.0022 | `test` (`ActivityTest`) |
 | cycles with an SRAM, walker, walk-cache or AR enable high while idle or stopped | 0 | 0 | 0 | `test` (`ActivityTest`) |
-| line coverage of the shipped RTL | 90 % | 99.2 % (836/843) | 99.2 % (843/850) | `coverage` |
+| line coverage of the shipped RTL | 90 % | 99.2 % (837/844) | 99.2 % (844/851) | `coverage` |
 | branch coverage of the shipped RTL | 90 % | 100.0 % (351/351) | 100.0 % (355/355) | `coverage` |
-| line and branch coverage, both builds merged | 90 % | 99.2 % (843/850), 100.0 % (355/355) | | `coverage` |
+| line and branch coverage, both builds merged | 90 % | 99.2 % (844/851), 100.0 % (355/355) | | `coverage` |
 | test-plan cover points hit | all | 69 of 69 | 70 of 70 | `coverage` |
-| formal jobs in CI | every job PASS | 13 of 13 PASS, all unbounded (9 by k-induction, 4 by PDR) | | `formal` |
+| formal jobs of the TLB block in CI | every job PASS | 14 of 14 PASS, all unbounded (9 by k-induction, 5 by PDR, `miss_tracker_tied` among them) | | `formal` |
 | formal jobs outside CI | every job PASS | `progress_two_walkers` PASS (bmc, 26 cycles), `progress_repeat` both covers reached, `progress_reach` all 10 covers reached with no reset after the first cycle (steps 12 to 24, 6,667 s), `stlb_walkers` PASS, `stlb_bound_walkers` PASS (PDR, unbounded, 3,986 s), `progress` PASS (bmc, 32 cycles, 1,162 s) | | `formal-extra` |
 | response bound at the `progress` sizes, from the unit bound proofs | 652 cycles | 568 cycles at one walker, 562 at two | | `formal` and `formal-extra` (`*_bound` and `*_bound_walkers` jobs) |
 | mutants caught by a unit testbench or eqy (14 rows) | each killed, proved equivalent or waived, at most 2 waived in the table | 12 killed, 1 proved equivalent (row 19), 1 waived (row 35, one of the table's two waivers) | | `mutants` |
@@ -192,9 +205,9 @@ the memory returns each R beat 20 cycles after the AR transfer.
 | QEMU cross-check | no disagreement | 6,157 accesses, none | | `test` (`dv/qemu`) |
 | Spike cross-check | no disagreement | 7,645 accesses (1,008 on 64 KiB pages and 1,272 on reserved N encodings), none | | `qemu` (`dv/qemu`, 20 passed in 57 s on one core) |
 | further seeds of `RandomTrafficTest` (1001 to 1510) and `FenceRandomTest` (2001 to 2150), each item from its own Verilator seed | no failure | 660 of 660 pass | 660 of 660 pass | `soak` (1,320 items in 35 min on 8 cores) |
-| cells after synthesis | none | 34,315 | 57,445 | `synth` |
-| cell area after synthesis (um2) | none | 5,331.8 | 10,105.6 | `synth` |
-| worst setup slack after synthesis, slow corner, 3.0 ns | 0 or more | +897.9 ps | +785.3 ps | `synth` |
+| cells after synthesis | none | 34,718 | 57,307 | `synth` |
+| cell area after synthesis (um2) | none | 5,369.8 | 10,097.0 | `synth` |
+| worst setup slack after synthesis, slow corner, 3.0 ns | 0 or more | +891.5 ps | +747.8 ps | `synth` |
 | synthesized netlist from X in Icarus, reset ending with `qreq_n` high: every control output known, then running | known | pass | pass | `gates` |
 | synthesized netlist from X in Icarus, reset ending with `qreq_n` low: every control output known, stopped with ports closed, running after `qreq_n` rises | known, and the Q-Channel states of the interface | pass | pass | `gates` |
 | synthesized netlist under `LatencyTest` | pass | pass, same figures as RTL | pass, same figures as RTL | `gates` |
@@ -208,7 +221,7 @@ the memory returns each R beat 20 cycles after the AR transfer.
 | routed netlist from X in Icarus, reset ending with `qreq_n` high and low | known, and the Q-Channel states of the interface | pass, both | pass, both | `gates-routed` |
 | routed netlist under `LatencyTest` | pass | pass, same figures as RTL | pass, same figures as RTL | `gates-routed` |
 | `.ci/run` on a clean clone of this code, eight cores, empty HOME (a `make model` run shared the machine for its first 5 minutes) | half an hour (aim) | 243 passed, 0 failed, 2,263 s (38 min): lint, elab and test 9 min, coverage 9 min, formal 15 min, mutants 4.5 min | | `.ci/run` (`make lint elab test coverage formal mutants`) |
-| lint waivers, coverage exclusions and timing exceptions, each with its reason | every one | 3 waivers in `rtl/bg_lint.vlt`, 2 exclusions in `dv/coverage/exclusions.csv` (small build), 1 false path (`qreq_n`, synchronized) in `syn/constraints.sdc`, each with its reason | | `lint`, `coverage`, `pnr` |
+| lint waivers, coverage exclusions and timing exceptions, each with its reason | every one | 4 waivers in `rtl/bg_lint.vlt` (one for the IOMMU's tied miss tracker), 2 exclusions in `dv/coverage/exclusions.csv` (small build), 1 false path (`qreq_n`, synchronized) in `syn/constraints.sdc`, each with its reason | | `lint`, `coverage`, `pnr` |
 | corner cases of the requirements, each driven by a named test (see Verification, Top-level tests) | pass | pass | pass | `test` |
 | lint (Verilator `-Wall`, slang) and elaboration checks, each build | no warning, latch, loop, undriven or multiply driven net | pass | pass | `lint`, `elab` (in `.ci/run`) |
 
@@ -217,7 +230,7 @@ The worst setup path after synthesis of the small build is the combinational pat
 leaf and the miss tracker's fill into a micro-TLB entry.
 
 Both builds are laid out at their full sizes with `make pnr`, from one config and SDC, and
-both layouts of this RTL pass every check of the requirements at 3.0 ns: every net routed, no
+both layouts of the release 1.0 RTL pass every check of the requirements at 3.0 ns: every net routed, no
 router DRC violation, no negative setup or hold slack at WC and BC, and separate minimum and
 maximum delays on all 831 ports. The SDC's input minimum delay is 250 ps, taken from the
 block's own clock tree (the earliest clock arrival at the fast corner after clock tree
