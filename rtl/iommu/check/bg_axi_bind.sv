@@ -194,7 +194,7 @@ bind bg_iommu_top bg_axi_checker #(
     .DATA_WIDTH(bg_pkg::AXI_DATA_WIDTH),
     .HAS_WRITE(1'b0),
     .BLOCK_IS_MANAGER(1'b1),
-    .SINGLE_BEAT_READS(1'b1),
+    .PTE_READS(1'b1),
     .MAX_READS_PER_ID(1)
 ) u_pte_axi_checker (
     .clk(clk),

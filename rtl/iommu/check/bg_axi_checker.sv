@@ -7,7 +7,7 @@ module bg_axi_checker #(
     parameter bit HAS_WRITE = 1'b1,
     parameter bit BLOCK_IS_MANAGER = 1'b0,  // downstream and PTE views
     parameter bit NO_READ_INTERLEAVE = 1'b0,
-    parameter bit SINGLE_BEAT_READS = 1'b0,
+    parameter bit PTE_READS = 1'b0,  // single-beat 8-byte reads, ARCACHE and ARPROT 0
     parameter int unsigned MAX_READS_PER_ID = 0,  // 0 is no limit
     parameter int unsigned DEPTH = 32  // transactions tracked per ID and W bursts ahead
 ) (
@@ -347,9 +347,14 @@ module bg_axi_checker #(
           rvalid && read_burst_open_q |-> rid == read_burst_id_q);
     end
 
-    if (SINGLE_BEAT_READS) begin : g_single_beat
+    if (PTE_READS) begin : g_pte_reads
       ar_single_beat :
-      assert property (disable iff (!rst_n || ($time == 0)) arvalid |-> arlen == 8'd0);
+      assert property (disable iff (!rst_n || ($time == 0))
+          arvalid |-> arlen == 8'd0 && arsize == 3'd3);
+
+      ar_cache_prot_zero :
+      assert property (disable iff (!rst_n || ($time == 0))
+          arvalid |-> arcache == 4'd0 && arprot == 3'd0);
     end
 
     if (MAX_READS_PER_ID != 0) begin : g_read_limit
