@@ -7,7 +7,9 @@ module bg_axi_checker #(
     parameter bit HAS_WRITE = 1'b1,
     parameter bit BLOCK_IS_MANAGER = 1'b0,  // downstream and PTE views
     parameter bit NO_READ_INTERLEAVE = 1'b0,
-    parameter bit PTE_READS = 1'b0,  // single-beat 8-byte reads, ARCACHE and ARPROT 0
+    parameter bit PTE_READS = 1'b0,  // single-beat 8-byte reads with fixed ARCACHE and ARPROT
+    parameter logic [3:0] PTE_ARCACHE = 4'd0,
+    parameter logic [2:0] PTE_ARPROT = 3'd0,
     parameter int unsigned MAX_READS_PER_ID = 0,  // 0 is no limit
     parameter int unsigned DEPTH = 32  // transactions tracked per ID and W bursts ahead
 ) (
@@ -352,9 +354,9 @@ module bg_axi_checker #(
       assert property (disable iff (!rst_n || ($time == 0))
           arvalid |-> arlen == 8'd0 && arsize == 3'd3);
 
-      ar_cache_prot_zero :
+      ar_cache_prot_fixed :
       assert property (disable iff (!rst_n || ($time == 0))
-          arvalid |-> arcache == 4'd0 && arprot == 3'd0);
+          arvalid |-> arcache == PTE_ARCACHE && arprot == PTE_ARPROT);
     end
 
     if (MAX_READS_PER_ID != 0) begin : g_read_limit
