@@ -1,0 +1,624 @@
+import json
+import random
+from dataclasses import dataclass, field
+from pathlib import Path
+from typing import Dict, List, Optional, Tuple
+
+import cocotb
+import pyuvm
+from cocotb.triggers import RisingEdge
+
+from bg_iommu_model import model as iommu
+from bg_iommu_model.tables import USER_RW
+from bg_iommu_tb import IommuEnv, metric
+from bg_model import sv39
+from dma_tests import CAMERA, DISPLAY, FRAME, DeviceSetup, issue
+
+CASES = json.loads((Path(__file__).resolve().parents[1] / "tests" / "cases" /
+                    "iommu_control.json").read_text())
+TIMEOUT_MS = 60
+
+# Fence targets of the TLB block, counted from the cycle after the CMD write
+STLB_SETS = 8
+GLOBAL_FENCE_CYCLES = 4             # after the walks in flight retire
+PSCID_FENCE_CYCLES = STLB_SETS + 4
+
+# A walk's next PTE read follows the previous R beat within this many cycles
+WALK_STEP_CYCLES = 6
+
+
+
+def _image_times_with_commands(model: iommu.IommuModel, now: int) -> List[int]:
+    """Candidate image times, with every command write among them.
+
+    The model takes an image only at page-table changes, so a mapping that no change
+    replaced would count as read before every later command. A walk that starts after the
+    write reads the image as it stands then, so the write is a candidate time too.
+    """
+    times = _model_image_times(model, now)
+    writes = {command.written for command in model.commands
+              if model.reset_end < command.written <= now}
+    return sorted(set(times) | writes)
+
+
+_model_image_times = iommu.IommuModel.image_times
+iommu.IommuModel.image_times = _image_times_with_commands
+
+FORMS = {
+    "global": (False, False),
+    "pscid": (False, True),
+    "vaddr": (True, False),
+    "vaddr_pscid": (True, True),
+}
+
+
+def form_flags(form: str) -> int:
+    use_vaddr, use_pscid = FORMS[form]
+    return (iommu.CMD_USE_VADDR if use_vaddr else 0) | (iommu.CMD_USE_PSCID if use_pscid else 0)
+
+
+def fence_target(form: str) -> Optional[int]:
+    """Cycles the core may take for the fence, from the cycle after the CMD write."""
+    return {"global": GLOBAL_FENCE_CYCLES, "pscid": PSCID_FENCE_CYCLES}.get(form)
+
+
+def covers(form: str, pscid: int, vaddr: int, device_pscid: int, page_vaddr: int,
+           is_global: bool) -> bool:
+    """Whether a command must remove a translation, by the SFENCE.VMA rules."""
+    use_vaddr, use_pscid = FORMS[form]
+    if use_pscid and (is_global or device_pscid != pscid):
+        return False
+    return not use_vaddr or vaddr >> 12 == page_vaddr >> 12
+
+
+# REGISTER PORT AND IRQ WATCH
+@dataclass
+class Access:
+    setup: int
+    done: int
+    address: int
+    write: bool
+    data: int
+
+
+@dataclass
+class CommandRun:
+    form: str
+    written: int                    # cycle of the CMD access phase
+    completed: Optional[int] = None
+    flags: int = 0
+
+
+@dataclass
+class Watch:
+    """APB accesses, command writes, irq edges and PTE R beats, sampled every cycle."""
+    accesses: List[Access] = field(default_factory=list)
+    irq_rises: List[int] = field(default_factory=list)
+    irq_falls: List[int] = field(default_factory=list)
+    pte_beats: List[Tuple[int, int]] = field(default_factory=list)     # (cycle, RID)
+    cmd_writes: List[int] = field(default_factory=list)
+    setup_cycle: Optional[int] = None
+    irq: int = 0
+
+    def __call__(self, env: IommuEnv, cycle: int):
+        dut = env.dut
+        psel = int(dut.psel.value)
+        penable = int(dut.penable.value)
+        if psel and not penable:
+            self.setup_cycle = cycle
+        if psel and penable and int(dut.pready.value):
+            write = bool(int(dut.pwrite.value))
+            address = int(dut.paddr.value)
+            data = int(dut.pwdata.value) if write else int(dut.prdata.value)
+            self.accesses.append(Access(self.setup_cycle, cycle, address, write, data))
+            if write and address == iommu.REG_CMD:
+                self.cmd_writes.append(cycle)
+        irq = int(dut.irq.value)
+        if irq and not self.irq:
+            self.irq_rises.append(cycle)
+        elif self.irq and not irq:
+            self.irq_falls.append(cycle)
+        self.irq = irq
+        pte = env.ports["pte_axi"]
+        if pte["rvalid"] and pte["rready"]:
+            self.pte_beats.append((cycle, pte["rid"]))
+
+    def completion_after(self, written: int) -> Optional[int]:
+        """Completion cycle of a command from the first irq rise after its write.
+
+        CMD_DONE is set at the edge that ends the completion cycle and irq is a flop of the
+        status, so irq rises two cycles after the completion cycle.
+        """
+        for rise in self.irq_rises:
+            if rise > written:
+                return rise - 2
+        return None
+
+    def walks_retire(self, env: IommuEnv, start: int) -> int:
+        """Last R beat of the PTE reads outstanding at `start` and of the reads that continue
+        their walks, which is the latest the walks in flight can retire."""
+        retire = start
+        for arid in (0, 1):
+            reads = sorted(cycle for cycle, ident, _ in env.pte_reads if ident == arid)
+            beats = sorted(cycle for cycle, ident in self.pte_beats if ident == arid)
+            pairs = list(zip(reads, beats))
+            open_read = [pair for pair in pairs if pair[0] <= start < pair[1]]
+            if not open_read:
+                continue
+            end = open_read[0][1]
+            for read, beat in pairs:
+                if end < read <= end + WALK_STEP_CYCLES:
+                    end = beat
+            retire = max(retire, end)
+        return retire
+
+
+class ControlTest(DeviceSetup):
+    """Both devices in Sv39 with a region each, a shared global page, and the watch."""
+
+    def build_phase(self):
+        super().build_phase()
+        self.settings = CASES.get(type(self).__name__, {})
+
+    async def setup_control(self, seed: int, pages: int, pte_latency=(20, 20)):
+        env = self.env
+        await self.setup(seed, pte_latency)
+        self.watch = Watch()
+        env.monitors.append(self.watch)
+        self.regions = []
+        self.frames: List[Dict[int, int]] = [{}, {}]          # page vaddr -> frame
+        for device in (DISPLAY, CAMERA):
+            vaddr = self.fresh_page(device, pages)
+            self.regions.append([vaddr + page * FRAME for page in range(pages)])
+            for page in self.regions[device]:
+                self.frames[device][page] = self.layout.paddr(self.pscids[device], page) & ~0xFFF
+
+        # One global page at the same address in both spaces
+        self.global_page = self.layout.region()
+        self.global_frame = self.layout.frames(1)
+        for device in (DISPLAY, CAMERA):
+            before = set(env.tables.words)
+            env.tables.map(self.pscids[device], self.global_page, self.global_frame,
+                           is_global=True)
+            for address, value in env.tables.words.items():
+                if address not in before:
+                    env.write_pte(address, value)
+            self.frames[device][self.global_page] = self.global_frame
+        await self.enable()
+        await env.write_register(iommu.REG_IRQ_ENABLE, iommu.IRQ_CMD_DONE)
+
+    def leaf(self, device: int, page: int) -> int:
+        return self.env.tables.pte_address(self.pscids[device], page, 0, create=False)
+
+    def remap(self, device: int, page: int, unmap: bool = False) -> int:
+        """Point a page at a fresh frame, or clear its PTE; returns the old frame."""
+        old = self.frames[device][page]
+        is_global = page == self.global_page
+        devices = (DISPLAY, CAMERA) if is_global else (device,)
+        new = self.layout.frames(1)
+        for owner in devices:
+            if unmap:
+                value = 0
+            else:
+                value = sv39.make_pte(new >> 12, USER_RW | (sv39.PTE_G if is_global else 0))
+            self.env.write_pte(self.leaf(owner, page), value)
+            self.env.tables.words[self.leaf(owner, page)] = value
+            self.frames[owner][page] = None if unmap else new
+        return old
+
+    async def start_command(self, form: str, vaddr: int = 0, pscid: int = 0) -> CommandRun:
+        env = self.env
+        await env.write_register(iommu.REG_CMD_VADDR_LO, vaddr & 0xFFFF_FFFF)
+        await env.write_register(iommu.REG_CMD_VADDR_HI, (vaddr >> 32) & 0x7F)
+        await env.write_register(iommu.REG_CMD_PSCID, pscid)
+        count = len(self.watch.cmd_writes)
+        await env.write_register(iommu.REG_CMD, form_flags(form))
+        if len(self.watch.cmd_writes) <= count:
+            await env.wait_cycles(1)
+        return CommandRun(form, self.watch.cmd_writes[-1], flags=form_flags(form))
+
+    async def finish_command(self, run: CommandRun, limit: int) -> Optional[int]:
+        """Wait for the irq of a command, clear CMD_DONE and tell the model it is idle."""
+        env = self.env
+        for _ in range(limit):
+            run.completed = self.watch.completion_after(run.written)
+            if run.completed is not None:
+                break
+            await env.wait_cycles(1)
+        if run.completed is None:
+            self.error(f"{run.form} command written in cycle {run.written}: no completion "
+                       f"within {limit} cycles")
+            return None
+        await env.write_register(iommu.REG_IRQ_STATUS, iommu.IRQ_CMD_DONE)
+        status = await env.read_register(iommu.REG_STATUS)
+        if status & iommu.STATUS_CMD_BUSY:
+            self.error(f"{run.form} command: irq rose in cycle {run.completed + 2} but STATUS "
+                       f"still reads CMD_BUSY afterwards ({status:#x})")
+        return run.completed - run.written
+
+    def check_stale(self, run: CommandRun, device: int, old_frame: int, label: str):
+        """No transaction of the device to the old frame is issued after the command
+        completes or still open at its completion."""
+        for txn in self.env.scoreboard.all_txns:
+            if txn.device != device or txn.presented is None or txn.downstream_addr is None:
+                continue
+            if txn.downstream_addr >> 12 != old_frame >> 12:
+                continue
+            late_issue = txn.presented > run.completed
+            late_end = txn.completed is None or txn.completed > run.completed
+            if late_issue or late_end:
+                self.error(f"{label}: {txn.name()} went to the old frame {old_frame:#x}, "
+                           f"presented in cycle {txn.presented}, completed in cycle "
+                           f"{txn.completed}, after the {run.form} command written in cycle "
+                           f"{run.written} completed in cycle {run.completed}")
+
+    def drain_bound(self, run: CommandRun) -> Tuple[Optional[int], Optional[int], int]:
+        """The latest completion the specification allows: the core's fence target, then
+        every transaction that can have left the core by then. Returns (bound, fence end,
+        drain end), with no bound for the forms that have no fence target."""
+        env = self.env
+        target = fence_target(run.form)
+        start = run.written + 1
+        if target is None:
+            fence_end = None
+            limit = run.completed
+        elif run.form == "global":
+            fence_end = max(start, self.watch.walks_retire(env, start)) + target
+            limit = fence_end
+        else:
+            fence_end = start + target
+            limit = fence_end
+
+        # Transactions accepted by then include every older one
+        drain_end = start
+        for txn in env.scoreboard.all_txns:
+            if txn.accept < limit:
+                drain_end = max(drain_end, env.cycle if txn.completed is None
+                                else txn.completed)
+        if fence_end is None:
+            return None, None, drain_end
+        return max(fence_end, drain_end) + 1, fence_end, drain_end
+
+
+# STREAMING TRAFFIC
+class Stream:
+    """Reads and writes of random length to a device's pages, up to `depth` open."""
+
+    def __init__(self, env: IommuEnv, device: int, pages: List[int], rng: random.Random,
+                 depth: int, gap: float):
+        self.env = env
+        self.device = device
+        self.pages = pages
+        self.rng = rng
+        self.depth = depth
+        self.gap = gap
+        self.running = True
+        self.bursts = []
+
+    async def run(self):
+        env = self.env
+        while self.running:
+            self.bursts = [burst for burst in self.bursts if not burst.done]
+            if len(self.bursts) < self.depth and self.rng.random() >= self.gap:
+                page = self.rng.choice(self.pages)
+                length = self.rng.randrange(8)
+                offset = self.rng.randrange((FRAME - 8 * (length + 1)) // 8 + 1) * 8
+                write = self.rng.random() < 0.5
+                self.bursts.append(issue(env, self.device, write, page + offset, length,
+                                         ident=self.rng.randrange(4)))
+            await RisingEdge(env.dut.clk)
+
+
+# COMMAND FORMS
+@pyuvm.test(timeout_time=TIMEOUT_MS * 2, timeout_unit="ms")
+class CommandFormsTest(ControlTest):
+    """Every command form under streaming reads and writes from both devices, with the
+    completion time from the CMD write against the TLB block's fence targets plus the
+    drain of older transactions."""
+
+    async def body(self):
+        settings = self.settings
+        env = self.env
+        await self.setup_control(settings["seed"], settings["pages"],
+                                 tuple(settings["pte_latency"]))
+        env.set_backpressure(**settings["backpressure"])
+        rng = self.rng
+        streams = [Stream(env, device, self.regions[device] + [self.global_page], rng,
+                          settings["depth"], settings["gap"]) for device in (DISPLAY, CAMERA)]
+        for stream in streams:
+            cocotb.start_soon(stream.run())
+        await env.wait_cycles(settings["warmup"])
+
+        figures: Dict[str, List[Tuple[int, int, Optional[int], int]]] = {}
+        for _ in range(settings["rounds"]):
+            for form in FORMS:
+                device = rng.choice((DISPLAY, CAMERA))
+                vaddr = rng.choice(self.regions[device]) + rng.randrange(FRAME // 8) * 8
+                run = await self.start_command(form, vaddr, self.pscids[device])
+                latency = await self.finish_command(run, settings["limit"])
+                if latency is None:
+                    continue
+                bound, fence_end, drain_end = self.drain_bound(run)
+                figures.setdefault(form, []).append(
+                    (latency, None if bound is None else bound - run.written,
+                     None if fence_end is None else fence_end - run.written,
+                     drain_end - run.written))
+                if bound is not None and run.completed > bound:
+                    self.error(f"{form} command written in cycle {run.written} completed in "
+                               f"cycle {run.completed}, later than the fence target and "
+                               f"drain allow (cycle {bound})")
+                await env.wait_cycles(rng.randrange(*settings["spacing"]))
+
+        for stream in streams:
+            stream.running = False
+        await env.wait_idle(settings["limit"])
+
+        for form, values in figures.items():
+            latencies = [value[0] for value in values]
+            bounds = [value[1] for value in values if value[1] is not None]
+            fences = [value[2] for value in values if value[2] is not None]
+            metric(f"command_{form}_count", len(values))
+            metric(f"command_{form}_latency_max", max(latencies))
+            metric(f"command_{form}_latency_mean", round(sum(latencies) / len(latencies), 1))
+            metric(f"command_{form}_drain_max", max(value[3] for value in values))
+            metric(f"command_{form}_fence_end_max", max(fences) if fences else "no target")
+            metric(f"command_{form}_bound_min", min(bounds) if bounds else "no target")
+            if bounds:
+                metric(f"command_{form}_slack_min",
+                       min(value[1] - value[0] for value in values if value[1] is not None))
+        metric("command_pte_reads", len(env.pte_reads))
+
+
+# DRAIN AROUND THE FENCE
+@pyuvm.test(timeout_time=TIMEOUT_MS * 2, timeout_unit="ms")
+class CommandDrainTest(ControlTest):
+    """A translation taken in every cycle from before the command's acceptance to after the
+    core's done, with the downstream ARREADY low; then a command while two translations
+    wait in the output queue under backpressure."""
+
+    async def body(self):
+        settings = self.settings
+        env = self.env
+        await self.setup_control(settings["seed"], 2, tuple(settings["pte_latency"]))
+        page = self.regions[DISPLAY][0]
+        vaddr = page + 0x100
+        offsets_seen = []
+        hold = settings["hold_cycles"]
+
+        for delay in range(*settings["delays"]):
+            # Warm the micro-TLB with the current mapping
+            await env.wait_for(issue(env, DISPLAY, False, vaddr), settings["limit"])
+            old = self.remap(DISPLAY, page)
+            env.rams[DISPLAY].hold_address(False, True)
+
+            # Read launched `delay` cycles after the CMD write is started
+            await env.write_register(iommu.REG_CMD_VADDR_LO, vaddr & 0xFFFF_FFFF)
+            await env.write_register(iommu.REG_CMD_VADDR_HI, (vaddr >> 32) & 0x7F)
+            cmd_written = len(self.watch.cmd_writes)
+            burst = None
+            if delay < 0:
+                burst = issue(env, DISPLAY, False, vaddr)
+                await env.wait_cycles(-delay)
+            write = cocotb.start_soon(env.write_register(iommu.REG_CMD, form_flags("vaddr")))
+            if delay >= 0:
+                await env.wait_cycles(delay)
+                burst = issue(env, DISPLAY, False, vaddr)
+            await write
+            run = CommandRun("vaddr", self.watch.cmd_writes[cmd_written])
+
+            # Hold the downstream AR, then let it go
+            await env.wait_cycles(hold)
+            txn = burst.txn
+            env.rams[DISPLAY].hold_address(False, False)
+            await self.finish_command(run, settings["limit"])
+            await env.wait_for(burst, settings["limit"])
+            if txn is None or run.completed is None:
+                self.error(f"delay {delay}: read or command never finished")
+                continue
+            offset = txn.accept - run.written
+            stale = txn.downstream_addr is not None and txn.downstream_addr >> 12 == old >> 12
+            offsets_seen.append((offset, stale, run.completed - run.written))
+            self.check_stale(run, DISPLAY, old, f"drain delay {delay}")
+
+        stale_offsets = sorted(offset for offset, stale, _ in offsets_seen if stale)
+        fresh_offsets = sorted(offset for offset, stale, _ in offsets_seen if not stale)
+        metric("drain_accept_offsets", f"{min(o for o, _, _ in offsets_seen)}.."
+               f"{max(o for o, _, _ in offsets_seen)}" if offsets_seen else "none")
+        metric("drain_stale_offset_max", max(stale_offsets) if stale_offsets else "none")
+        metric("drain_fresh_offset_min", min(fresh_offsets) if fresh_offsets else "none")
+        metric("drain_latency_max", max(value for _, _, value in offsets_seen)
+               if offsets_seen else "none")
+
+        # Two translations queued behind a presented one
+        queued = settings["queued"]
+        await env.wait_for(issue(env, DISPLAY, False, vaddr), settings["limit"])
+        old = self.remap(DISPLAY, page)
+        env.rams[DISPLAY].hold_address(False, True)
+        bursts = [issue(env, DISPLAY, False, vaddr + 8 * index) for index in range(queued)]
+        await env.wait_cycles(settings["queue_fill_cycles"])
+        accepted = sum(1 for burst in bursts if burst.txn is not None)
+        run = await self.start_command("global")
+        await env.wait_cycles(hold)
+        early = self.watch.completion_after(run.written)
+        released = env.cycle
+        env.rams[DISPLAY].hold_address(False, False)
+        await self.finish_command(run, settings["limit"])
+        for burst in bursts:
+            await env.wait_for(burst, settings["limit"])
+        metric("queued_accepted_before_command", accepted)
+        if early is not None:
+            self.error(f"queued: the command completed in cycle {early} while older reads "
+                       f"were held downstream")
+        if run.completed is not None:
+            bound, _, drain_end = self.drain_bound(run)
+            metric("queued_completion_after_release", run.completed - released)
+            metric("queued_drain_after_release", drain_end - released)
+            if bound is None or run.completed > bound:
+                self.error(f"queued: command completed in cycle {run.completed}, bound "
+                           f"{bound}")
+            self.check_stale(run, DISPLAY, old, "queued")
+        await env.wait_idle(settings["limit"])
+
+
+# BUSY AND ERROR
+@pyuvm.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+class CommandBusyTest(ControlTest):
+    """A CMD write while a command runs sets CMD_ERROR and starts nothing; CMD_ERROR and
+    CMD_DONE clear by writing 1, and CMD_BUSY agrees with the irq."""
+
+    async def expect(self, address: int, mask: int, value: int, label: str):
+        seen = await self.env.read_register(address) & mask
+        if seen != value:
+            self.error(f"{label}: register {address:#x} & {mask:#x} reads {seen:#x}, "
+                       f"{value:#x} expected")
+
+    async def body(self):
+        settings = self.settings
+        env = self.env
+        busy_mask = iommu.STATUS_CMD_BUSY | iommu.STATUS_CMD_ERROR
+        await self.setup_control(settings["seed"], 1, tuple(settings["pte_latency"]))
+        page = self.regions[DISPLAY][0]
+        await env.wait_for(issue(env, DISPLAY, False, page), settings["limit"])
+
+        # A command idle start sets no error
+        run = await self.start_command("global")
+        await self.finish_command(run, settings["limit"])
+        await self.expect(iommu.REG_STATUS, busy_mask, 0, "idle command")
+
+        # Hold an older read downstream so the command stays busy
+        env.rams[DISPLAY].hold_address(False, True)
+        burst = issue(env, DISPLAY, False, page + 8)
+        for _ in range(settings["limit"]):
+            if burst.txn is not None and burst.txn.presented is not None:
+                break
+            await env.wait_cycles(1)
+        run = await self.start_command("global")
+        await self.expect(iommu.REG_STATUS, busy_mask | 0b100, iommu.STATUS_CMD_BUSY | 0b100,
+                          "busy, display open")
+        await env.write_register(iommu.REG_CMD, form_flags("pscid"))
+        second = self.watch.cmd_writes[-1]
+        await self.expect(iommu.REG_STATUS, busy_mask, busy_mask, "second write")
+        await env.write_register(iommu.REG_STATUS, 0)
+        await self.expect(iommu.REG_STATUS, iommu.STATUS_CMD_ERROR, iommu.STATUS_CMD_ERROR,
+                          "CMD_ERROR kept by a write of 0")
+        await self.expect(iommu.REG_IRQ_STATUS, iommu.IRQ_CMD_DONE, 0, "not done while held")
+
+        # Poll STATUS through the completion to compare CMD_BUSY with the irq
+        env.rams[DISPLAY].hold_address(False, False)
+        busy_setups = []
+        idle_setups = []
+        for _ in range(settings["polls"]):
+            count = len(self.watch.accesses)
+            status = await env.read_register(iommu.REG_STATUS)
+            setup = self.watch.accesses[count].setup if len(self.watch.accesses) > count \
+                else None
+            (busy_setups if status & iommu.STATUS_CMD_BUSY else idle_setups).append(setup)
+            if idle_setups:
+                break
+        completed = self.watch.completion_after(run.written)
+        metric("busy_completion_after_write", None if completed is None
+               else completed - run.written)
+        if completed is None or not idle_setups:
+            self.error("held command never completed after the release")
+        else:
+            last_busy = max(busy_setups) if busy_setups else None
+            if (last_busy is not None and last_busy > completed) or idle_setups[0] <= completed:
+                self.error(f"CMD_BUSY read 1 up to setup cycle {last_busy} and 0 from "
+                           f"{idle_setups[0]}, but irq puts the completion in cycle "
+                           f"{completed}")
+        await self.expect(iommu.REG_STATUS, busy_mask, iommu.STATUS_CMD_ERROR,
+                          "after completion")
+        await self.expect(iommu.REG_IRQ_STATUS, iommu.IRQ_CMD_DONE, iommu.IRQ_CMD_DONE,
+                          "CMD_DONE")
+
+        # Clears, and the ignored command never runs
+        await env.write_register(iommu.REG_STATUS, iommu.STATUS_CMD_ERROR)
+        await self.expect(iommu.REG_STATUS, busy_mask, 0, "CMD_ERROR cleared")
+        await env.write_register(iommu.REG_IRQ_STATUS, iommu.IRQ_CMD_DONE)
+        cleared = env.cycle
+        await env.wait_cycles(settings["quiet_cycles"])
+        await self.expect(iommu.REG_IRQ_STATUS, iommu.IRQ_CMD_DONE, 0, "no second completion")
+        await self.expect(iommu.REG_STATUS, busy_mask, 0, "no second command")
+        late_rises = [rise for rise in self.watch.irq_rises if rise > cleared]
+        if late_rises or env.dut.irq.value:
+            self.error(f"irq rose again in cycles {late_rises} after the ignored write in "
+                       f"cycle {second}")
+
+        # irq follows the enable
+        run = await self.start_command("pscid", pscid=self.pscids[DISPLAY])
+        await self.finish_command(run, settings["limit"])
+        await env.write_register(iommu.REG_IRQ_ENABLE, 0)
+        run = await self.start_command("global")
+        await env.wait_cycles(settings["quiet_cycles"])
+        await self.expect(iommu.REG_IRQ_STATUS, iommu.IRQ_CMD_DONE, iommu.IRQ_CMD_DONE,
+                          "CMD_DONE with the enable clear")
+        if int(env.dut.irq.value):
+            self.error("irq high with IRQ_ENABLE clear")
+        await env.write_register(iommu.REG_IRQ_ENABLE, iommu.IRQ_CMD_DONE)
+        await env.wait_cycles(2)
+        if not int(env.dut.irq.value):
+            self.error("irq low two cycles after CMD_DONE was enabled")
+        await env.write_register(iommu.REG_IRQ_STATUS, iommu.IRQ_CMD_DONE)
+        await env.wait_cycles(2)
+        if int(env.dut.irq.value):
+            self.error("irq high two cycles after CMD_DONE was cleared")
+        await env.read_register(iommu.REG_STATUS)
+        await env.wait_idle(settings["limit"])
+
+
+# REMAP
+@pyuvm.test(timeout_time=TIMEOUT_MS * 2, timeout_unit="ms")
+class RemapTest(ControlTest):
+    """Each round moves or unmaps a page under streaming traffic and issues a command that
+    covers it; after completion no access of a covered device goes to the old frame."""
+
+    async def body(self):
+        settings = self.settings
+        env = self.env
+        await self.setup_control(settings["seed"], settings["pages"],
+                                 tuple(settings["pte_latency"]))
+        env.set_backpressure(**settings["backpressure"])
+        rng = self.rng
+        streams = [Stream(env, device, self.regions[device] + [self.global_page], rng,
+                          settings["depth"], settings["gap"]) for device in (DISPLAY, CAMERA)]
+        for stream in streams:
+            cocotb.start_soon(stream.run())
+        await env.wait_cycles(settings["warmup"])
+
+        checked = 0
+        rounds = 0
+        for _ in range(settings["rounds"]):
+            for form in FORMS:
+                device = rng.choice((DISPLAY, CAMERA))
+                use_global = rng.random() < settings["global_share"]
+                page = self.global_page if use_global else rng.choice(self.regions[device])
+                if self.frames[device][page] is None:
+                    continue
+                unmap = rng.random() < settings["unmap_share"] and not use_global
+                old = self.remap(device, page, unmap)
+                vaddr = page + rng.randrange(FRAME // 8) * 8
+                run = await self.start_command(form, vaddr, self.pscids[device])
+                if await self.finish_command(run, settings["limit"]) is None:
+                    continue
+                rounds += 1
+                await env.wait_cycles(settings["after_cycles"])
+                for owner in ((DISPLAY, CAMERA) if use_global else (device,)):
+                    if covers(form, self.pscids[device], vaddr, self.pscids[owner], page,
+                              use_global):
+                        self.check_stale(run, owner, old, f"remap {form}")
+                        checked += 1
+
+                # Unmapped pages are mapped again so traffic keeps going
+                if unmap:
+                    self.remap(device, page)
+                    again = await self.start_command("vaddr", page)
+                    await self.finish_command(again, settings["limit"])
+
+        for stream in streams:
+            stream.running = False
+        await env.wait_idle(settings["limit"])
+        metric("remap_rounds", rounds)
+        metric("remap_checks", checked)
+        metric("remap_transactions", len(env.scoreboard.all_txns))
+        if not checked:
+            self.error("no remap round was checked")

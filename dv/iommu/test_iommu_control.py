@@ -1,0 +1,33 @@
+import sys
+from pathlib import Path
+
+import pytest
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+from bg_runner import run_iommu  # noqa: E402
+from known_issues import cases  # noqa: E402
+
+COMMAND_TESTS = [
+    "CommandFormsTest",
+    "CommandDrainTest",
+    "CommandBusyTest",
+    "RemapTest",
+]
+
+
+@pytest.mark.parametrize("build, testcase", cases("command_tests", COMMAND_TESTS,
+                                                  builds=("iommu",)))
+def test_command(build, testcase):
+    run_iommu("command_tests", testcase)
+
+
+@pytest.mark.parametrize("build, testcase", cases("iommu_qchannel_tests", ["QChannelTest"],
+                                                  builds=("iommu",)))
+def test_qchannel(build, testcase):
+    run_iommu("iommu_qchannel_tests", testcase)
+
+
+@pytest.mark.parametrize("build, testcase", cases("iommu_reset_tests", ["ResetTest"],
+                                                  builds=("iommu",)))
+def test_reset(build, testcase):
+    run_iommu("iommu_reset_tests", testcase)
