@@ -280,6 +280,46 @@ class ControlTest(DeviceSetup):
         return max(fence_end, drain_end) + 1, fence_end, drain_end
 
 
+    async def drain_case(self, page: int, vaddr: int, delay: int, hold: int,
+                         limit: int) -> Optional[Tuple[int, bool, int]]:
+        """Remap the display page, then read it from the micro-TLB `delay` cycles after the
+        CMD write of a vaddr command is started, with ARREADY held low for `hold` cycles.
+        Returns (acceptance cycle less the write cycle, stale, completion latency)."""
+        env = self.env
+
+        # Warm the micro-TLB with the current mapping
+        await env.wait_for(issue(env, DISPLAY, False, vaddr), limit)
+        old = self.remap(DISPLAY, page)
+        env.rams[DISPLAY].hold_address(False, True)
+
+        # Read launched `delay` cycles after the CMD write is started
+        await env.write_register(iommu.REG_CMD_VADDR_LO, vaddr & 0xFFFF_FFFF)
+        await env.write_register(iommu.REG_CMD_VADDR_HI, (vaddr >> 32) & 0x7F)
+        cmd_written = len(self.watch.cmd_writes)
+        burst = None
+        if delay < 0:
+            burst = issue(env, DISPLAY, False, vaddr)
+            await env.wait_cycles(-delay)
+        write = cocotb.start_soon(env.write_register(iommu.REG_CMD, form_flags("vaddr")))
+        if delay >= 0:
+            await env.wait_cycles(delay)
+            burst = issue(env, DISPLAY, False, vaddr)
+        await write
+        run = CommandRun("vaddr", self.watch.cmd_writes[cmd_written])
+
+        # Hold the downstream AR, then let it go
+        await env.wait_cycles(hold)
+        env.rams[DISPLAY].hold_address(False, False)
+        await self.finish_command(run, limit)
+        txn = await env.wait_for(burst, limit)
+        if run.completed is None:
+            self.error(f"delay {delay}: command never finished")
+            return None
+        stale = txn.downstream_addr is not None and txn.downstream_addr >> 12 == old >> 12
+        self.check_stale(run, DISPLAY, old, f"drain delay {delay}")
+        return txn.accept - run.written, stale, run.completed - run.written
+
+
 # STREAMING TRAFFIC
 class Stream:
     """Reads and writes of random length to a device's pages, up to `depth` open."""
@@ -386,39 +426,9 @@ class CommandDrainTest(ControlTest):
         hold = settings["hold_cycles"]
 
         for delay in range(*settings["delays"]):
-            # Warm the micro-TLB with the current mapping
-            await env.wait_for(issue(env, DISPLAY, False, vaddr), settings["limit"])
-            old = self.remap(DISPLAY, page)
-            env.rams[DISPLAY].hold_address(False, True)
-
-            # Read launched `delay` cycles after the CMD write is started
-            await env.write_register(iommu.REG_CMD_VADDR_LO, vaddr & 0xFFFF_FFFF)
-            await env.write_register(iommu.REG_CMD_VADDR_HI, (vaddr >> 32) & 0x7F)
-            cmd_written = len(self.watch.cmd_writes)
-            burst = None
-            if delay < 0:
-                burst = issue(env, DISPLAY, False, vaddr)
-                await env.wait_cycles(-delay)
-            write = cocotb.start_soon(env.write_register(iommu.REG_CMD, form_flags("vaddr")))
-            if delay >= 0:
-                await env.wait_cycles(delay)
-                burst = issue(env, DISPLAY, False, vaddr)
-            await write
-            run = CommandRun("vaddr", self.watch.cmd_writes[cmd_written])
-
-            # Hold the downstream AR, then let it go
-            await env.wait_cycles(hold)
-            txn = burst.txn
-            env.rams[DISPLAY].hold_address(False, False)
-            await self.finish_command(run, settings["limit"])
-            await env.wait_for(burst, settings["limit"])
-            if txn is None or run.completed is None:
-                self.error(f"delay {delay}: read or command never finished")
-                continue
-            offset = txn.accept - run.written
-            stale = txn.downstream_addr is not None and txn.downstream_addr >> 12 == old >> 12
-            offsets_seen.append((offset, stale, run.completed - run.written))
-            self.check_stale(run, DISPLAY, old, f"drain delay {delay}")
+            result = await self.drain_case(page, vaddr, delay, hold, settings["limit"])
+            if result is not None:
+                offsets_seen.append(result)
 
         stale_offsets = sorted(offset for offset, stale, _ in offsets_seen if stale)
         fresh_offsets = sorted(offset for offset, stale, _ in offsets_seen if not stale)
@@ -622,3 +632,112 @@ class RemapTest(ControlTest):
         metric("remap_transactions", len(env.scoreboard.all_txns))
         if not checked:
             self.error("no remap round was checked")
+
+
+# ORDERING MODEL COUNTEREXAMPLES
+@pyuvm.test(timeout_time=TIMEOUT_MS * 2, timeout_unit="ms")
+class OrderingCounterexampleTest(ControlTest):
+    """One directed case per counterexample of the channel ordering model, each on the
+    display read channel."""
+
+    async def held_read(self, vaddr: int, ident: int = 0, length: int = 0):
+        """A read issued while ARREADY is low, returned once it is presented."""
+        env = self.env
+        env.rams[DISPLAY].hold_address(False, True)
+        burst = issue(env, DISPLAY, False, vaddr, length, ident=ident)
+        for _ in range(self.settings["limit"]):
+            if burst.txn is not None and burst.txn.presented is not None:
+                return burst
+            await env.wait_cycles(1)
+        self.error(f"read of {vaddr:#x} never presented downstream")
+        return burst
+
+    async def body(self):
+        settings = self.settings
+        env = self.env
+        limit = settings["limit"]
+        hold = settings["hold_cycles"]
+        await self.setup_control(settings["seed"], 3, tuple(settings["pte_latency"]))
+        page = self.regions[DISPLAY][0]
+        crossing = self.regions[DISPLAY][1] + FRAME - 8
+        await env.wait_for(issue(env, DISPLAY, False, page), limit)
+
+        # Error handed off while an earlier read of its ID is downstream
+        r_channel = env.rams[DISPLAY].read_if.r_channel
+        r_channel.pause = True
+        first = issue(env, DISPLAY, False, page + 0x40, 3, ident=0)
+        error = issue(env, DISPLAY, False, crossing, 1, ident=0)
+        await env.wait_cycles(hold)
+        r_channel.pause = False
+        first_txn = await env.wait_for(first, limit)
+        error_txn = await env.wait_for(error, limit)
+        metric("ordering_error_after_read_cycles", None if error_txn.error_start is None
+               else error_txn.error_start - first_txn.completed)
+        if error_txn.error_start is None or error_txn.error_start <= first_txn.completed:
+            self.error(f"error handed off early: SLVERR of {error_txn.name()} started in "
+                       f"cycle {error_txn.error_start}, the earlier read completed in cycle "
+                       f"{first_txn.completed}")
+
+        # Old read presented around the fence, and takes from acceptance to done
+        results = []
+        for delay in settings["fence_delays"]:
+            result = await self.drain_case(page, page + 0x100, delay, hold, limit)
+            if result is not None:
+                results.append(result)
+        metric("ordering_fence_offsets", ",".join(f"{offset}{'s' if stale else 'f'}"
+                                                  for offset, stale, _ in results))
+
+        # Two old translations queued, a new one taken after done must wait
+        await env.wait_for(issue(env, DISPLAY, False, page + 0x200), limit)
+        env.rams[DISPLAY].hold_address(False, True)
+        old_bursts = [issue(env, DISPLAY, False, page + 0x200 + 8 * index)
+                      for index in range(settings["queued"])]
+        await env.wait_cycles(settings["queue_fill_cycles"])
+        run = await self.start_command("global")
+        await env.wait_cycles(settings["after_done_cycles"])
+        new = issue(env, DISPLAY, False, page + 0x300)
+        await env.wait_cycles(settings["new_hold_cycles"])
+        held_new = new.txn.presented if new.txn is not None else None
+        env.rams[DISPLAY].hold_address(False, False)
+        await self.finish_command(run, limit)
+        old_txns = [await env.wait_for(burst, limit) for burst in old_bursts]
+        new_txn = await env.wait_for(new, limit)
+        last_old = max(txn.completed for txn in old_txns)
+        metric("ordering_queued_completion_after_old", None if run.completed is None
+               else run.completed - last_old)
+        metric("ordering_new_presented_after_old", None if new_txn.presented is None
+               else new_txn.presented - last_old)
+        if any(txn.presented is None for txn in old_txns):
+            self.error("an old queued read was never issued")
+        if held_new is not None:
+            self.error(f"{new_txn.name()} taken after done was presented in cycle {held_new} "
+                       f"while old reads were held")
+        if new_txn.presented is not None and new_txn.presented < last_old:
+            self.error(f"{new_txn.name()} presented in cycle {new_txn.presented} before the "
+                       f"old reads completed in cycle {last_old}")
+        if run.completed is not None and run.completed < last_old:
+            self.error(f"command completed in cycle {run.completed} before the old reads "
+                       f"completed in cycle {last_old}")
+
+        # New error transaction during the hold
+        await env.wait_for(issue(env, DISPLAY, False, page + 0x400), limit)
+        old = await self.held_read(page + 0x408)
+        run = await self.start_command("global")
+        await env.wait_cycles(settings["after_done_cycles"])
+        error = issue(env, DISPLAY, False, crossing, 1, ident=1)
+        await env.wait_cycles(hold)
+        early = error.txn.error_start if error.txn is not None else None
+        env.rams[DISPLAY].hold_address(False, False)
+        await self.finish_command(run, limit)
+        old_txn = await env.wait_for(old, limit)
+        error_txn = await env.wait_for(error, limit)
+        metric("ordering_new_error_after_old_cycles", None if error_txn.error_start is None
+               else error_txn.error_start - old_txn.completed)
+        if early is not None or error_txn.error_start is None or \
+                error_txn.error_start <= old_txn.completed:
+            self.error(f"new error {error_txn.name()} answered from cycle "
+                       f"{error_txn.error_start}, before the old read completed in cycle "
+                       f"{old_txn.completed}")
+
+        await env.wait_idle(limit)
+        await self.check_fault_queue_empty("ordering")

@@ -12,6 +12,7 @@ COMMAND_TESTS = [
     "CommandDrainTest",
     "CommandBusyTest",
     "RemapTest",
+    "OrderingCounterexampleTest",
 ]
 
 
