@@ -27,13 +27,15 @@ REGISTERS = (iommu.REG_STATUS, iommu.REG_IRQ_ENABLE, iommu.REG_IRQ_STATUS,
                  for offset in (iommu.DEV_MODE, iommu.DEV_CTX_LO, iommu.DEV_CTX_HI))
 
 
-async def present_in_first_reset_cycle(env: IommuEnv, start: int):
+async def present_in_first_reset_cycle(env: IommuEnv) -> int:
     """Drive every handshake input high from the middle of the first reset cycle to its
-    closing edge, as agents do that take the reset only at that edge."""
+    closing edge, as agents do that take the reset only at that edge. Returns the cycle."""
     dut = env.dut
-    while env.cycle < start:
-        await RisingEdge(dut.clk)
-    await FallingEdge(dut.clk)
+    while True:
+        await FallingEdge(dut.clk)
+        if not int(dut.rst_n.value):
+            break
+    cycle = env.cycle
     driven = []
     for prefix, names in FIRST_CYCLE_INPUTS.items():
         for name in names:
@@ -49,6 +51,7 @@ async def present_in_first_reset_cycle(env: IommuEnv, start: int):
     await RisingEdge(dut.clk)
     for handle in driven:
         handle.value = 0
+    return cycle
 
 
 async def present_first_cycle_read(env: IommuEnv, end: int, vaddr: int, ident: int) -> int:
@@ -59,13 +62,18 @@ async def present_first_cycle_read(env: IommuEnv, end: int, vaddr: int, ident: i
         await RisingEdge(dut.clk)
     fields = {"arid": ident, "araddr": vaddr, "arlen": 1, "arsize": 3, "arburst": 1,
               "arlock": 0, "arcache": 0b0010, "arprot": 0b010, "arqos": 0}
-    for _ in range(50):
+    for attempt in range(50):
         # The master's own source clears ARVALID once at its first edge out of reset, so
         # the value is written again after it.
         await ReadWrite()
         for name, value in fields.items():
             getattr(dut, f"s0_axi_{name}").value = value
         dut.s0_axi_arvalid.value = 1
+        if attempt == 0:
+            await FallingEdge(dut.clk)
+            if not int(dut.rst_n.value) or env.reset_ends[-1] != end:
+                raise AssertionError(f"first access not in the first cycle after the reset "
+                                     f"ending in cycle {end}")
         await RisingEdge(dut.clk)
         if env.scoreboard.txns[(DISPLAY, False)] and \
                 env.scoreboard.txns[(DISPLAY, False)][0].accept is not None:
@@ -164,7 +172,7 @@ class ResetTest(ControlTest):
             start = env.cycle + 1
             end = env.reset(cycles)
             clear_sources(env)
-            cocotb.start_soon(present_in_first_reset_cycle(env, start))
+            presented = cocotb.start_soon(present_in_first_reset_cycle(env))
             first = cocotb.start_soon(present_first_cycle_read(env, end, self.regions[DISPLAY][0],
                                                                number % 16))
             apb = cocotb.start_soon(read_in_first_cycle(env, end,
@@ -172,11 +180,18 @@ class ResetTest(ControlTest):
                                                                               iommu.DEV_MODE)))
             accept = await first
             data, waited = await apb
+            if await presented != start:
+                self.error(f"reset {number}: inputs presented in cycle {presented.result()}, "
+                           f"the first reset cycle is {start}")
             live["first_cycle"] += accept is not None
             if accept is None:
                 self.error(f"reset {number}: AR presented from cycle {end} never accepted")
             else:
                 first_latency.append(accept - end)
+                if accept - end > settings["ready_within"]:
+                    self.error(f"reset {number}: AR presented from cycle {end} accepted in "
+                               f"cycle {accept}, ARREADY is due within "
+                               f"{settings['ready_within']} cycles")
             if data is None:
                 self.error(f"reset {number}: register read from cycle {end} never completed")
             else:
