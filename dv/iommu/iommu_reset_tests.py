@@ -5,7 +5,7 @@ import pyuvm
 from cocotb.triggers import FallingEdge, ReadWrite, RisingEdge
 
 from bg_iommu_model import model as iommu
-from bg_iommu_tb import IommuEnv, metric
+from bg_iommu_tb import DmaMaster, IommuEnv, metric
 from command_tests import TIMEOUT_MS, ControlTest, Stream, form_flags
 from dma_tests import CAMERA, DISPLAY
 
@@ -18,6 +18,58 @@ FIRST_CYCLE_INPUTS = {
     "m1_axi": ("arready", "awready", "wready", "rvalid", "bvalid"),
     "pte_axi": ("arready", "rvalid"),
 }
+
+
+
+# UPSTREAM MASTER ACROSS A RESET
+# A reset clears the master's queues, but a write already taken from them by its AW or W
+# feeder would still be sent afterwards. The feeders here drop such a write, so the master
+# forgets everything from before the reset, as the reset rules require.
+def _clear_with_generation(master: DmaMaster):
+    master.generation = getattr(master, "generation", 0) + 1
+    _master_clear(master)
+
+
+async def _feed_aw_once_per_reset(master: DmaMaster):
+    while True:
+        while not master.writes_aw:
+            await RisingEdge(master.clock)
+        item = master.writes_aw.popleft()
+        generation = getattr(master, "generation", 0)
+        await master.wait_cycles(item.aw_delay)
+        if getattr(master, "generation", 0) != generation:
+            continue
+        fields = item.fields
+        beat = master.aw._transaction_obj()
+        beat.awid, beat.awaddr, beat.awlen, beat.awsize = \
+            fields["id"], fields["addr"], fields["len"], fields["size"]
+        beat.awburst, beat.awlock, beat.awcache, beat.awprot, beat.awqos = \
+            fields["burst"], fields["lock"], fields["cache"], fields["prot"], fields["qos"]
+        master.sent[True].append(item)
+        master.aw.send_nowait(beat)
+
+
+async def _feed_w_once_per_reset(master: DmaMaster):
+    while True:
+        while not master.writes_w:
+            await RisingEdge(master.clock)
+        item = master.writes_w.popleft()
+        generation = getattr(master, "generation", 0)
+        await master.wait_cycles(item.w_delay)
+        for index, (data, strb) in enumerate(zip(item.data, item.strb)):
+            if getattr(master, "generation", 0) != generation:
+                break
+            beat = master.w._transaction_obj()
+            beat.wdata, beat.wstrb, beat.wlast = data, strb, int(index == len(item.data) - 1)
+            await master.w.send(beat)
+        if getattr(master, "generation", 0) == generation:
+            master.busy -= 1
+
+
+_master_clear = DmaMaster.clear
+DmaMaster.clear = _clear_with_generation
+DmaMaster.feed_aw = _feed_aw_once_per_reset
+DmaMaster.feed_w = _feed_w_once_per_reset
 
 REGISTERS = (iommu.REG_STATUS, iommu.REG_IRQ_ENABLE, iommu.REG_IRQ_STATUS,
              iommu.REG_CMD_VADDR_LO, iommu.REG_CMD_VADDR_HI, iommu.REG_CMD_PSCID,
@@ -36,6 +88,7 @@ async def present_in_first_reset_cycle(env: IommuEnv) -> int:
         if not int(dut.rst_n.value):
             break
     cycle = env.cycle
+    clear_sources(env)
     driven = []
     for prefix, names in FIRST_CYCLE_INPUTS.items():
         for name in names:
@@ -60,6 +113,7 @@ async def present_first_cycle_read(env: IommuEnv, end: int, vaddr: int, ident: i
     dut = env.dut
     while env.cycle < end:
         await RisingEdge(dut.clk)
+    clear_sources(env)
     fields = {"arid": ident, "araddr": vaddr, "arlen": 1, "arsize": 3, "arburst": 1,
               "arlock": 0, "arcache": 0b0010, "arprot": 0b010, "arqos": 0}
     for attempt in range(50):
