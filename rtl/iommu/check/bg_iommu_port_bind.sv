@@ -165,3 +165,16 @@ bind bg_iommu_top bg_iommu_port_checker #(
     .down_resp_code(m1_axi_bresp),
     .down_resp_last(1'b1)
 );
+
+bind bg_iommu_top bg_iommu_port_q_checker u_port_q_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .qreq_n(qreq_n),
+    .qaccept_n(qaccept_n),
+    .qdeny(qdeny),
+    .qactive(qactive),
+    .presented(s0_axi_arvalid || s0_axi_awvalid || s0_axi_wvalid || s1_axi_arvalid
+               || s1_axi_awvalid || s1_axi_wvalid || psel),
+    .address_ready(s0_axi_arready || s0_axi_awready || s1_axi_arready || s1_axi_awready),
+    .register_done(psel && penable && pready)
+);
