@@ -361,8 +361,20 @@ class CommandFormsTest(ControlTest):
         env = self.env
         await self.setup_control(settings["seed"], settings["pages"],
                                  tuple(settings["pte_latency"]))
-        env.set_backpressure(**settings["backpressure"])
         rng = self.rng
+
+        # Idle commands: the core's fence alone, which ends one cycle before completion
+        for form in FORMS:
+            vaddr = self.regions[DISPLAY][0]
+            run = await self.start_command(form, vaddr, self.pscids[DISPLAY])
+            latency = await self.finish_command(run, settings["limit"])
+            target = fence_target(form)
+            metric(f"command_{form}_idle_latency", latency)
+            if latency is not None and target is not None and latency > target + 2:
+                self.error(f"idle {form} command completed {latency} cycles after its write, "
+                           f"the fence target allows {target + 2}")
+
+        env.set_backpressure(**settings["backpressure"])
         streams = [Stream(env, device, self.regions[device] + [self.global_page], rng,
                           settings["depth"], settings["gap"]) for device in (DISPLAY, CAMERA)]
         for stream in streams:
