@@ -1,3 +1,9 @@
+rtl/iommu/check/bg_iommu_regs_checker.sv
+rtl/iommu/check/bg_iommu_regs_bind.sv
+rtl/iommu/check/bg_iommu_cmd_checker.sv
+rtl/iommu/check/bg_iommu_cmd_bind.sv
+rtl/iommu/check/bg_iommu_faultq_checker.sv
+rtl/iommu/check/bg_iommu_faultq_bind.sv
 rtl/iommu/check/bg_axi_checker.sv
 rtl/iommu/check/bg_apb_checker.sv
 rtl/iommu/check/bg_iommu_port_checker.sv
