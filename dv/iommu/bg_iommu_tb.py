@@ -1,4 +1,3 @@
-import os
 import random
 from collections import deque
 from dataclasses import dataclass, field
@@ -7,7 +6,7 @@ from typing import Dict, List, Optional, Sequence
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
-from cocotbext.axi import AxiBus, AxiResp
+from cocotbext.axi import AxiBus
 from cocotbext.axi.apb import ApbBus, ApbMaster
 from cocotbext.axi.axi_channels import (AxiARSource, AxiAWSource, AxiBSink, AxiRSink,
                                         AxiWSource)
@@ -27,6 +26,9 @@ DEVICE_NAMES = ("display", "camera")
 PADDR_WIDTH = 56
 DATA_BYTES = 8
 CLOCK_NS = 10
+
+# PTE reads: ARLEN, ARSIZE, ARBURST, ARLOCK, ARCACHE, ARPROT
+PTE_READ_FIELDS = (0, 3, 1, 0, 0, 0)
 
 # Physical memory plan of the tests
 TABLE_BASE = 0x8000_0000
@@ -201,6 +203,9 @@ class DownstreamRam(AxiRam):
         self.error_regions: List[tuple] = []    # (start, end, AxiResp)
         self.pending_read_resp = None
         self.pending_write_resp = None
+        # Deep address and W queues, so AxREADY falls only when a test asks for it.
+        for sink in (self.read_if.ar_channel, self.write_if.aw_channel, self.write_if.w_channel):
+            sink.queue_occupancy_limit = 64
         self.read_if._read = self.checked_read
         self.write_if._write = self.checked_write
         self.wrap_send(self.read_if.r_channel, "rresp", "pending_read_resp")
@@ -331,6 +336,7 @@ class IommuEnv(uvm_env):
         self.reset_output_errors = 0
         self.irq_seen: List[int] = []
         self.pte_reads: List[tuple] = []    # (cycle, ARID, address) of every PTE read
+        self.pte_open = set()
         self.seed = 0
 
     # SET-UP
@@ -378,11 +384,18 @@ class IommuEnv(uvm_env):
         return bytes(self.memory[paddr:paddr + length])
 
     def set_backpressure(self, up_valid_gap=0.0, up_ready_low=0.0, down_ready_low=0.0,
-                         down_valid_gap=0.0, aw_waits_for_w=False):
+                         down_valid_gap=0.0, aw_waits_for_w=False, pte_ready_low=0.0,
+                         pte_out_of_order=False, pte_r_gap=0.0):
+        """Random valid gaps and ready-low cycles; no argument turns them all off."""
         for master in self.masters:
             master.set_backpressure(up_valid_gap, up_ready_low)
         for ram in self.rams:
             ram.set_backpressure(down_ready_low, down_valid_gap, aw_waits_for_w)
+        ar = self.pte_memory.ar_channel
+        ar.set_pause_generator(random_pause(self.pte_memory.rng, pte_ready_low)
+                               if pte_ready_low else None)
+        ar.pause = False
+        self.pte_memory.set_order(pte_out_of_order, pte_r_gap)
 
     def reset(self, cycles: int) -> int:
         """Assert rst_n for `cycles` cycles from the next one; returns the first cycle after."""
@@ -519,6 +532,7 @@ class IommuEnv(uvm_env):
                     self.in_reset = False
                     self.reset_ends.append(cycle)
                     self.scoreboard.reset(cycle)
+                    self.pte_open.clear()
                 dut.rst_n.value = 1
             await ReadOnly()
             if self.in_reset:
@@ -545,6 +559,41 @@ class IommuEnv(uvm_env):
             self.scoreboard.error(f"cycle {cycle}: {high} high with rst_n low")
         self.reset_output_errors += bool(high)
 
+    def check_device_busy(self, status: int, cycle: int):
+        """DEVn_BUSY against the open transactions. Read data is sampled in the setup phase,
+        and a transaction that opened or closed within a cycle of it may count either way."""
+        setup = cycle - 1
+        for device in range(NUM_DEVICES):
+            spans = [(txn.accept, txn.completed) for write in (False, True)
+                     for txn in self.scoreboard.txns[(device, write)]]
+            busy = any(accept < setup - 1 and (done is None or done > setup + 1)
+                       for accept, done in spans)
+            idle = not any(accept <= setup + 1 and (done is None or done >= setup - 1)
+                           for accept, done in spans)
+            seen = status >> (iommu.STATUS_DEV_BUSY + device) & 1
+            if (busy and not seen) or (idle and seen):
+                self.scoreboard.error(f"cycle {cycle}: STATUS reads DEV{device}_BUSY {seen} "
+                                      f"with the {DEVICE_NAMES[device]} "
+                                      f"{'busy' if busy else 'idle'}")
+
+    def check_pte_port(self, cycle: int):
+        """Single-beat 8-byte reads, ARPROT and ARCACHE 0, one read outstanding per ID."""
+        pte = self.ports["pte_axi"]
+        sb = self.scoreboard
+        if pte["arvalid"] and pte["arready"]:
+            arid, address = pte["arid"], pte["araddr"]
+            fields = tuple(pte["ar" + name] for name in
+                           ("len", "size", "burst", "lock", "cache", "prot"))
+            if fields != PTE_READ_FIELDS or address & 0x7:
+                sb.error(f"cycle {cycle}: PTE read of {address:#x} with (len, size, burst, "
+                         f"lock, cache, prot) {fields}")
+            if arid in self.pte_open:
+                sb.error(f"cycle {cycle}: second PTE read outstanding on ARID {arid}")
+            self.pte_open.add(arid)
+            self.pte_reads.append((cycle, arid, address))
+        if pte["rvalid"] and pte["rready"]:
+            self.pte_open.discard(pte["rid"])
+
     def sample(self, cycle: int):
         sb = self.scoreboard
         dut = self.dut
@@ -554,16 +603,16 @@ class IommuEnv(uvm_env):
             address = int(dut.paddr.value)
             if int(dut.pwrite.value):
                 self.model.register_write(cycle, address, int(dut.pwdata.value))
-            elif address == iommu.REG_STATUS and not \
-                    int(dut.prdata.value) & iommu.STATUS_CMD_BUSY:
-                self.model.command_idle(cycle)
+            elif address == iommu.REG_STATUS:
+                status = int(dut.prdata.value)
+                if not status & iommu.STATUS_CMD_BUSY:
+                    self.model.command_idle(cycle)
+                self.check_device_busy(status, cycle)
             if int(dut.pslverr.value):
                 sb.error(f"cycle {cycle}: PSLVERR on {address:#x}")
         if int(dut.irq.value):
             self.irq_seen.append(cycle)
-        pte = self.ports["pte_axi"]
-        if pte["arvalid"] and pte["arready"]:
-            self.pte_reads.append((cycle, pte["arid"], pte["araddr"]))
+        self.check_pte_port(cycle)
 
         for device in range(NUM_DEVICES):
             up = self.ports[f"s{device}_axi"]
@@ -598,6 +647,3 @@ class IommuEnv(uvm_env):
             if up["bvalid"] and up["bready"]:
                 sb.up_b(device, up["bid"], up["bresp"], cycle)
 
-
-__all__ = ["IommuEnv", "DmaMaster", "DownstreamRam", "Burst", "metric", "AxiResp",
-           "TABLE_BASE", "TABLE_SIZE", "DEVICE_NAMES"]

@@ -49,6 +49,7 @@ DEV_CTX_HI = 0x8
 
 STATUS_CMD_BUSY = 1 << 0
 STATUS_CMD_ERROR = 1 << 1
+STATUS_DEV_BUSY = 2     # bit of device 0, device 1 above it
 IRQ_FQ_NOT_EMPTY = 1 << 0
 IRQ_FQ_OVERFLOW = 1 << 1
 IRQ_CMD_DONE = 1 << 2
@@ -93,12 +94,8 @@ class DeviceSettings:
 
 
 class DeviceRegisters:
-    """Settings of one device over time.
-
-    A write whose access phase ends in cycle w is seen by transactions accepted in cycles
-    after w. One accepted in cycle w itself may see either value, because the document does
-    not order the two.
-    """
+    """Settings of one device over time. A write whose access phase ends in cycle w is seen
+    by transactions accepted in cycles after w, and not by one accepted in cycle w."""
 
     def __init__(self):
         self.changes: List[Tuple[int, DeviceSettings]] = [(-1, DeviceSettings())]
@@ -130,9 +127,7 @@ class DeviceRegisters:
         return chosen
 
     def candidates(self, cycle: int) -> List[DeviceSettings]:
-        first = self.at(cycle)
-        second = self.at(cycle + 1)
-        return [first] if first == second else [first, second]
+        return [self.at(cycle)]
 
     def reset(self, cycle: int):
         """Reset ended before `cycle`, the first cycle a transaction can be accepted."""
@@ -236,7 +231,8 @@ class IommuModel:
     settings are those in effect at acceptance. A translation is legal when it is the walk
     of the page-table image as of some cycle T between the end of the last reset and the
     cycle the outcome is seen, and T is not before the write of any invalidation command
-    that covers it and completed before the outcome was seen. An outcome that no TLB may
+    that covers it and completed before the outcome was seen. An image counts for every
+    cycle until the next PTE change. An outcome that no TLB may
     hold (a fault of the PTE encoding or an access fault) comes from a walk, so its image
     must also be no older than walk_window cycles before acceptance, the longest a walk the
     transaction could join has been running. Every PTE of one walk is read from the same
@@ -318,11 +314,11 @@ class IommuModel:
         for index, time in enumerate(times):
             result = sv39.translate(self.history.reader(time), settings.satp, vaddr,
                                     txn.access, priv, settings.sum, 0)
-            replaced = times[index + 1] if index + 1 < len(times) else None
-            if not result.cacheable and replaced is not None and \
-                    replaced <= txn.accept - self.walk_window:
+            # The image of times[index] holds until the next change.
+            last = times[index + 1] - 1 if index + 1 < len(times) else now
+            if not result.cacheable and last < txn.accept - self.walk_window:
                 continue
-            if any(command.covers(result, settings.satp, vaddr) and time < command.written
+            if any(command.covers(result, settings.satp, vaddr) and last < command.written
                    for command in completed):
                 continue
             if result.fault == sv39.FAULT_NONE:
