@@ -28,22 +28,6 @@ WALK_STEP_CYCLES = 6
 
 
 
-def _image_times_with_commands(model: iommu.IommuModel, now: int) -> List[int]:
-    """Candidate image times, with every command write among them.
-
-    The model takes an image only at page-table changes, so a mapping that no change
-    replaced would count as read before every later command. A walk that starts after the
-    write reads the image as it stands then, so the write is a candidate time too.
-    """
-    times = _model_image_times(model, now)
-    writes = {command.written for command in model.commands
-              if model.reset_end < command.written <= now}
-    return sorted(set(times) | writes)
-
-
-_model_image_times = iommu.IommuModel.image_times
-iommu.IommuModel.image_times = _image_times_with_commands
-
 FORMS = {
     "global": (False, False),
     "pscid": (False, True),
