@@ -26,8 +26,6 @@ PSCID_FENCE_CYCLES = STLB_SETS + 4
 # A walk's next PTE read follows the previous R beat within this many cycles
 WALK_STEP_CYCLES = 6
 
-
-
 FORMS = {
     "global": (False, False),
     "pscid": (False, True),
