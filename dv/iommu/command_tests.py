@@ -18,13 +18,15 @@ CASES = json.loads((Path(__file__).resolve().parents[1] / "tests" / "cases" /
                     "iommu_control.json").read_text())
 TIMEOUT_MS = 60
 
-# Fence targets of the TLB block, counted from the cycle after the CMD write
+# Fence targets of the TLB block, counted from the cycle after the CMD write. Each is also
+# met 4 cycles after the last read of the walks in flight at the transfer.
 STLB_SETS = 8
-GLOBAL_FENCE_CYCLES = 4             # after the walks in flight retire
-PSCID_FENCE_CYCLES = STLB_SETS + 4
+FENCE_CYCLES = {"global": 4, "pscid": STLB_SETS + 4, "vaddr": 2 * STLB_SETS + 4,
+                "vaddr_pscid": 2 * STLB_SETS + 4}
+AFTER_WALK_CYCLES = 4
 
-# A walk's next PTE read follows the previous R beat within this many cycles
-WALK_STEP_CYCLES = 6
+# PTE port activity closer than this belongs to one run of walks
+WALK_GAP_CYCLES = 8
 
 FORMS = {
     "global": (False, False),
@@ -39,9 +41,9 @@ def form_flags(form: str) -> int:
     return (iommu.CMD_USE_VADDR if use_vaddr else 0) | (iommu.CMD_USE_PSCID if use_pscid else 0)
 
 
-def fence_target(form: str) -> Optional[int]:
+def fence_target(form: str) -> int:
     """Cycles the core may take for the fence, from the cycle after the CMD write."""
-    return {"global": GLOBAL_FENCE_CYCLES, "pscid": PSCID_FENCE_CYCLES}.get(form)
+    return FENCE_CYCLES[form]
 
 
 def covers(form: str, pscid: int, vaddr: int, device_pscid: int, page_vaddr: int,
@@ -78,6 +80,7 @@ class Watch:
     irq_rises: List[int] = field(default_factory=list)
     irq_falls: List[int] = field(default_factory=list)
     pte_beats: List[Tuple[int, int]] = field(default_factory=list)     # (cycle, RID)
+    pte_arvalid: List[int] = field(default_factory=list)
     cmd_writes: List[int] = field(default_factory=list)
     setup_cycle: Optional[int] = None
     irq: int = 0
@@ -104,6 +107,8 @@ class Watch:
         pte = env.ports["pte_axi"]
         if pte["rvalid"] and pte["rready"]:
             self.pte_beats.append((cycle, pte["rid"]))
+        if pte["arvalid"]:
+            self.pte_arvalid.append(cycle)
 
     def completion_after(self, written: int) -> Optional[int]:
         """Completion cycle of a command from the first irq rise after its write.
@@ -117,22 +122,28 @@ class Watch:
         return None
 
     def walks_retire(self, env: IommuEnv, start: int) -> int:
-        """Last R beat of the PTE reads outstanding at `start` and of the reads that continue
-        their walks, which is the latest the walks in flight can retire."""
-        retire = start
+        """Last PTE R beat of the run of PTE port activity that covers `start`.
+
+        A walk in flight at the fence's transfer may not have shown its first read yet, so
+        every read that follows within WALK_GAP_CYCLES of other activity is taken as part of
+        it. This can only move the estimate later.
+        """
+        active = set(self.pte_arvalid)
         for arid in (0, 1):
             reads = sorted(cycle for cycle, ident, _ in env.pte_reads if ident == arid)
             beats = sorted(cycle for cycle, ident in self.pte_beats if ident == arid)
-            pairs = list(zip(reads, beats))
-            open_read = [pair for pair in pairs if pair[0] <= start < pair[1]]
-            if not open_read:
-                continue
-            end = open_read[0][1]
-            for read, beat in pairs:
-                if end < read <= end + WALK_STEP_CYCLES:
-                    end = beat
-            retire = max(retire, end)
-        return retire
+            for index, read in enumerate(reads):
+                end = beats[index] if index < len(beats) else env.cycle
+                if end >= start - WALK_GAP_CYCLES:
+                    active.update(range(read, end + 1))
+        last = start
+        cycle = start
+        while cycle - last <= WALK_GAP_CYCLES and cycle <= env.cycle:
+            if cycle in active:
+                last = cycle
+            cycle += 1
+        beats = [beat for beat, _ in self.pte_beats if start <= beat <= last]
+        return max(beats) if beats else start
 
 
 class ControlTest(DeviceSetup):
@@ -234,33 +245,22 @@ class ControlTest(DeviceSetup):
                            f"{txn.completed}, after the {run.form} command written in cycle "
                            f"{run.written} completed in cycle {run.completed}")
 
-    def drain_bound(self, run: CommandRun) -> Tuple[Optional[int], Optional[int], int]:
+    def drain_bound(self, run: CommandRun) -> Tuple[int, int, int]:
         """The latest completion the specification allows: the core's fence target, then
         every transaction that can have left the core by then. Returns (bound, fence end,
-        drain end), with no bound for the forms that have no fence target."""
+        drain end)."""
         env = self.env
-        target = fence_target(run.form)
         start = run.written + 1
-        if target is None:
-            fence_end = None
-            limit = run.completed
-        elif run.form == "global":
-            fence_end = max(start, self.watch.walks_retire(env, start)) + target
-            limit = fence_end
-        else:
-            fence_end = start + target
-            limit = fence_end
+        fence_end = max(start + fence_target(run.form),
+                        self.watch.walks_retire(env, start) + AFTER_WALK_CYCLES)
 
         # Transactions accepted by then include every older one
         drain_end = start
         for txn in env.scoreboard.all_txns:
-            if txn.accept < limit:
+            if txn.accept < fence_end:
                 drain_end = max(drain_end, env.cycle if txn.completed is None
                                 else txn.completed)
-        if fence_end is None:
-            return None, None, drain_end
         return max(fence_end, drain_end) + 1, fence_end, drain_end
-
 
     async def drain_case(self, page: int, vaddr: int, delay: int, hold: int,
                          limit: int) -> Optional[Tuple[int, bool, int]]:
@@ -352,7 +352,7 @@ class CommandFormsTest(ControlTest):
             latency = await self.finish_command(run, settings["limit"])
             target = fence_target(form)
             metric(f"command_{form}_idle_latency", latency)
-            if latency is not None and target is not None and latency > target + 2:
+            if latency is not None and latency > target + 2:
                 self.error(f"idle {form} command completed {latency} cycles after its write, "
                            f"the fence target allows {target + 2}")
 
@@ -363,7 +363,7 @@ class CommandFormsTest(ControlTest):
             cocotb.start_soon(stream.run())
         await env.wait_cycles(settings["warmup"])
 
-        figures: Dict[str, List[Tuple[int, int, Optional[int], int]]] = {}
+        figures: Dict[str, List[Tuple[int, int, int, int]]] = {}
         for _ in range(settings["rounds"]):
             for form in FORMS:
                 device = rng.choice((DISPLAY, CAMERA))
@@ -374,10 +374,9 @@ class CommandFormsTest(ControlTest):
                     continue
                 bound, fence_end, drain_end = self.drain_bound(run)
                 figures.setdefault(form, []).append(
-                    (latency, None if bound is None else bound - run.written,
-                     None if fence_end is None else fence_end - run.written,
+                    (latency, bound - run.written, fence_end - run.written,
                      drain_end - run.written))
-                if bound is not None and run.completed > bound:
+                if run.completed > bound:
                     self.error(f"{form} command written in cycle {run.written} completed in "
                                f"cycle {run.completed}, later than the fence target and "
                                f"drain allow (cycle {bound})")
@@ -389,17 +388,13 @@ class CommandFormsTest(ControlTest):
 
         for form, values in figures.items():
             latencies = [value[0] for value in values]
-            bounds = [value[1] for value in values if value[1] is not None]
-            fences = [value[2] for value in values if value[2] is not None]
             metric(f"command_{form}_count", len(values))
             metric(f"command_{form}_latency_max", max(latencies))
             metric(f"command_{form}_latency_mean", round(sum(latencies) / len(latencies), 1))
+            metric(f"command_{form}_fence_end_max", max(value[2] for value in values))
             metric(f"command_{form}_drain_max", max(value[3] for value in values))
-            metric(f"command_{form}_fence_end_max", max(fences) if fences else "no target")
-            metric(f"command_{form}_bound_min", min(bounds) if bounds else "no target")
-            if bounds:
-                metric(f"command_{form}_slack_min",
-                       min(value[1] - value[0] for value in values if value[1] is not None))
+            metric(f"command_{form}_bound_min", min(value[1] for value in values))
+            metric(f"command_{form}_slack_min", min(value[1] - value[0] for value in values))
         metric("command_pte_reads", len(env.pte_reads))
 
 
@@ -457,7 +452,7 @@ class CommandDrainTest(ControlTest):
             bound, _, drain_end = self.drain_bound(run)
             metric("queued_completion_after_release", run.completed - released)
             metric("queued_drain_after_release", drain_end - released)
-            if bound is None or run.completed > bound:
+            if run.completed > bound:
                 self.error(f"queued: command completed in cycle {run.completed}, bound "
                            f"{bound}")
             self.check_stale(run, DISPLAY, old, "queued")
