@@ -245,6 +245,20 @@ class ControlTest(DeviceSetup):
                            f"{txn.completed}, after the {run.form} command written in cycle "
                            f"{run.written} completed in cycle {run.completed}")
 
+    def check_older_done(self, run: CommandRun, label: str) -> int:
+        """Every transaction presented downstream by the CMD write cycle was translated
+        before the fence, so it is older and has completed by the command's completion.
+        Returns how many were checked."""
+        older = [txn for txn in self.env.scoreboard.all_txns
+                 if txn.presented is not None and txn.presented <= run.written]
+        for txn in older:
+            if txn.completed is None or txn.completed > run.completed:
+                self.error(f"{label}: {run.form} command written in cycle {run.written} "
+                           f"completed in cycle {run.completed}, but the older "
+                           f"{txn.name()} presented in cycle {txn.presented} completed in "
+                           f"cycle {txn.completed}")
+        return len(older)
+
     def drain_bound(self, run: CommandRun) -> Tuple[int, int, int]:
         """The latest completion the specification allows: the core's fence target, then
         every transaction that can have left the core by then. Returns (bound, fence end,
@@ -364,6 +378,7 @@ class CommandFormsTest(ControlTest):
         await env.wait_cycles(settings["warmup"])
 
         figures: Dict[str, List[Tuple[int, int, int, int]]] = {}
+        older_checked = 0
         for _ in range(settings["rounds"]):
             for form in FORMS:
                 device = rng.choice((DISPLAY, CAMERA))
@@ -372,6 +387,7 @@ class CommandFormsTest(ControlTest):
                 latency = await self.finish_command(run, settings["limit"])
                 if latency is None:
                     continue
+                older_checked += self.check_older_done(run, "forms")
                 bound, fence_end, drain_end = self.drain_bound(run)
                 figures.setdefault(form, []).append(
                     (latency, bound - run.written, fence_end - run.written,
@@ -395,6 +411,7 @@ class CommandFormsTest(ControlTest):
             metric(f"command_{form}_drain_max", max(value[3] for value in values))
             metric(f"command_{form}_bound_min", min(value[1] for value in values))
             metric(f"command_{form}_slack_min", min(value[1] - value[0] for value in values))
+        metric("command_older_transactions_checked", older_checked)
         metric("command_pte_reads", len(env.pte_reads))
 
 
@@ -599,6 +616,7 @@ class RemapTest(ControlTest):
                 run = await self.start_command(form, vaddr, self.pscids[device])
                 if await self.finish_command(run, settings["limit"]) is None:
                     continue
+                self.check_older_done(run, "remap")
                 rounds += 1
                 await env.wait_cycles(settings["after_cycles"])
                 for owner in ((DISPLAY, CAMERA) if use_global else (device,)):
