@@ -1,9 +1,17 @@
+rtl/iommu/check/bg_iommu_addr_checker.sv
+rtl/iommu/check/bg_iommu_addr_bind.sv
 rtl/iommu/check/bg_iommu_regs_checker.sv
 rtl/iommu/check/bg_iommu_regs_bind.sv
 rtl/iommu/check/bg_iommu_cmd_checker.sv
 rtl/iommu/check/bg_iommu_cmd_bind.sv
 rtl/iommu/check/bg_iommu_faultq_checker.sv
 rtl/iommu/check/bg_iommu_faultq_bind.sv
+rtl/iommu/check/bg_iommu_slice_checker.sv
+rtl/iommu/check/bg_iommu_slice_bind.sv
+rtl/iommu/check/bg_iommu_wdata_checker.sv
+rtl/iommu/check/bg_iommu_wdata_bind.sv
+rtl/iommu/check/bg_iommu_resp_checker.sv
+rtl/iommu/check/bg_iommu_resp_bind.sv
 rtl/iommu/check/bg_axi_checker.sv
 rtl/iommu/check/bg_apb_checker.sv
 rtl/iommu/check/bg_iommu_port_checker.sv
