@@ -85,6 +85,8 @@ class DmaMaster:
         self.writes_aw = deque()
         self.writes_w = deque()
         self.busy = 0
+        self.aw_feeding = False
+        self.w_feeding = False
         cocotb.start_soon(self.drain(self.r))
         cocotb.start_soon(self.drain(self.b))
         cocotb.start_soon(self.feed_aw())
@@ -133,40 +135,58 @@ class DmaMaster:
                                        prot, qos),
                      list(data), list(strb) if strb else [0xFF] * len(data), aw_delay, w_delay)
         self.busy += 1
-        self.writes_aw.append(item)
-        self.writes_w.append(item)
+        # An undelayed write with nothing ahead of it goes out now, so its AW can share a
+        # cycle with an AR queued at the same time.
+        if not self.writes_aw and not self.aw_feeding and not aw_delay:
+            self.send_aw(item)
+        else:
+            self.writes_aw.append(item)
+        if not self.writes_w and not self.w_feeding and not w_delay:
+            self.send_w(item)
+        else:
+            self.writes_w.append(item)
         return item
 
     async def wait_cycles(self, count: int):
         for _ in range(count):
             await RisingEdge(self.clock)
 
+    def send_aw(self, item: Burst):
+        fields = item.fields
+        beat = self.aw._transaction_obj()
+        beat.awid, beat.awaddr, beat.awlen, beat.awsize = \
+            fields["id"], fields["addr"], fields["len"], fields["size"]
+        beat.awburst, beat.awlock, beat.awcache, beat.awprot, beat.awqos = \
+            fields["burst"], fields["lock"], fields["cache"], fields["prot"], fields["qos"]
+        self.sent[True].append(item)
+        self.aw.send_nowait(beat)
+
+    def send_w(self, item: Burst):
+        for index, (data, strb) in enumerate(zip(item.data, item.strb)):
+            beat = self.w._transaction_obj()
+            beat.wdata, beat.wstrb, beat.wlast = data, strb, int(index == len(item.data) - 1)
+            self.w.send_nowait(beat)
+        self.busy -= 1
+
     async def feed_aw(self):
         while True:
             while not self.writes_aw:
                 await RisingEdge(self.clock)
+            self.aw_feeding = True
             item = self.writes_aw.popleft()
             await self.wait_cycles(item.aw_delay)
-            fields = item.fields
-            beat = self.aw._transaction_obj()
-            beat.awid, beat.awaddr, beat.awlen, beat.awsize = \
-                fields["id"], fields["addr"], fields["len"], fields["size"]
-            beat.awburst, beat.awlock, beat.awcache, beat.awprot, beat.awqos = \
-                fields["burst"], fields["lock"], fields["cache"], fields["prot"], fields["qos"]
-            self.sent[True].append(item)
-            self.aw.send_nowait(beat)
+            self.send_aw(item)
+            self.aw_feeding = False
 
     async def feed_w(self):
         while True:
             while not self.writes_w:
                 await RisingEdge(self.clock)
+            self.w_feeding = True
             item = self.writes_w.popleft()
             await self.wait_cycles(item.w_delay)
-            for index, (data, strb) in enumerate(zip(item.data, item.strb)):
-                beat = self.w._transaction_obj()
-                beat.wdata, beat.wstrb, beat.wlast = data, strb, int(index == len(item.data) - 1)
-                await self.w.send(beat)
-            self.busy -= 1
+            self.send_w(item)
+            self.w_feeding = False
 
     def accepted(self, write: bool, txn: iommu.Transaction):
         if self.sent[write]:
@@ -184,6 +204,8 @@ class DmaMaster:
         self.writes_aw.clear()
         self.writes_w.clear()
         self.busy = 0
+        self.aw_feeding = False
+        self.w_feeding = False
 
 
 # DOWNSTREAM MEMORY
@@ -337,6 +359,7 @@ class IommuEnv(uvm_env):
         self.irq_seen: List[int] = []
         self.pte_reads: List[tuple] = []    # (cycle, ARID, address) of every PTE read
         self.pte_open = set()
+        self.pte_field_errors = 0
         self.seed = 0
 
     # SET-UP
@@ -376,6 +399,11 @@ class IommuEnv(uvm_env):
         """Change a PTE now."""
         self.memory[address:address + 8] = value.to_bytes(8, "little")
         self.history.write(self.cycle, address, value)
+
+    def pte_error(self, address: int):
+        """Answer every later read of this PTE with SLVERR, in memory and in the model."""
+        self.pte_memory.error_words.add(address & ~0x7)
+        self.history.error_words.add(address & ~0x7)
 
     def fill(self, paddr: int, data: bytes):
         self.memory[paddr:paddr + len(data)] = data
@@ -457,7 +485,7 @@ class IommuEnv(uvm_env):
                                        addr=(high & 0x7F) << 32 | low))
             await self.write_register(iommu.REG_FQ_POP, 0)
         if check:
-            self.scoreboard.check_records(records, overflow)
+            self.scoreboard.check_records(records, overflow, self.cycle)
         return records, overflow
 
     # WAITING
@@ -497,17 +525,28 @@ class IommuEnv(uvm_env):
         sb.error(f"{DEVICE_NAMES[device]} traffic not answered after {limit} cycles")
         return False
 
-    async def wait_for(self, burst: Burst, limit: int = 2000) -> iommu.Transaction:
+    async def wait_for(self, burst: Burst, limit: int = 2000,
+                       presented: bool = False) -> Optional[iommu.Transaction]:
+        """Wait until a burst is answered, or with presented set until it is issued
+        downstream or answered; records an error and returns None after `limit` cycles."""
         for _ in range(limit):
-            if burst.done:
-                return burst.txn
+            txn = burst.txn
+            if txn is not None and (txn.completed is not None or
+                                    (presented and txn.presented is not None)):
+                return txn
             await RisingEdge(self.dut.clk)
-        raise AssertionError(f"burst {burst.fields} not answered after {limit} cycles")
+        state = "never accepted" if burst.txn is None else burst.txn.name()
+        self.scoreboard.error(f"burst {burst.fields} not answered after {limit} cycles "
+                              f"({state})")
+        return None
 
     def finish(self):
         """Final checks of a test; raises with every error found."""
         sb = self.scoreboard
         sb.check_drained()
+        if self.pte_field_errors > 3:
+            sb.error(f"{self.pte_field_errors} PTE reads in all with other fields than "
+                     f"{PTE_READ_FIELDS}")
         for name, value in sb.summary().items():
             metric(f"scoreboard_{name}", value)
         if sb.errors:
@@ -585,8 +624,10 @@ class IommuEnv(uvm_env):
             fields = tuple(pte["ar" + name] for name in
                            ("len", "size", "burst", "lock", "cache", "prot"))
             if fields != PTE_READ_FIELDS or address & 0x7:
-                sb.error(f"cycle {cycle}: PTE read of {address:#x} with (len, size, burst, "
-                         f"lock, cache, prot) {fields}")
+                self.pte_field_errors += 1
+                if self.pte_field_errors <= 3:
+                    sb.error(f"cycle {cycle}: PTE read of {address:#x} with (len, size, burst, "
+                             f"lock, cache, prot) {fields}, {PTE_READ_FIELDS} expected")
             if arid in self.pte_open:
                 sb.error(f"cycle {cycle}: second PTE read outstanding on ARID {arid}")
             self.pte_open.add(arid)

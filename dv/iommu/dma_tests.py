@@ -293,16 +293,13 @@ class DeviceSetup(IommuTest):
         if hold:
             env.rams[device].hold_address(write, True)
         burst = issue(env, device, write, vaddr, length)
+        txn = await env.wait_for(burst, presented=True)
         if hold:
-            for _ in range(2000):
-                if burst.txn is not None and burst.txn.presented is not None:
-                    break
-                await env.wait_cycles(1)
             await env.wait_cycles(hold_cycles)
             env.rams[device].hold_address(write, False)
-        txn = await env.wait_for(burst)
-        if txn.presented is None:
-            self.error(f"{txn.name()}: not issued downstream")
+        await env.wait_for(burst)
+        if txn is None or txn.presented is None:
+            self.error(f"{txn.name() if txn else burst.fields}: not issued downstream")
             return None
         return txn.presented - txn.accept
 
@@ -576,8 +573,8 @@ class FaultTest(DeviceSetup):
                 for write, prot, cause in ((False, 0b010, 5), (True, 0b010, 7),
                                            (False, PROT_FETCH, 1)):
                     vaddr = self.page(device, USER_RX | PTE_W)
-                    address = env.tables.pte_address(self.pscids[device], vaddr, level, False)
-                    env.pte_memory.error_words.add(address)
+                    env.pte_error(env.tables.pte_address(self.pscids[device], vaddr, level,
+                                                         False))
                     issue(env, device, write, vaddr, 1, ident=3, prot=prot)
                     expected.append(cause)
                 await env.wait_idle(2000)
@@ -790,7 +787,7 @@ class ContextChangeTest(DeviceSetup):
         await self.misses()
         await self.camera_mode(step)
         display.stop()
-        await env.wait_idle(settings["limit"])
+        await env.wait_device_idle(DISPLAY, settings["limit"])
         await env.command(use_pscid=True, pscid=pscid_z)
         display = Background(env, DISPLAY, pages, rng)
         await self.write_word(True, context_z)
@@ -863,8 +860,6 @@ class RandomTest(DeviceSetup):
     async def body(self):
         for seed in seeds_to_run(self.settings):
             await self.run_seed(seed)
-            if self.env.scoreboard.errors:
-                break
 
     def build_space(self, device: int):
         """Pages that allow every access, and pages that fault for some or every access."""
@@ -895,8 +890,7 @@ class RandomTest(DeviceSetup):
         good += [mega + rng.randrange(512) * FRAME for _ in range(4)]
         broken = region + (8 << 21)
         layout.map_pages(pscid, broken, 1, USER_RW)
-        self.env.pte_memory.error_words.add(
-            self.env.tables.pte_address(pscid, broken, 0, False))
+        self.env.pte_error(self.env.tables.pte_address(pscid, broken, 0, False))
         bad.append(broken)
         return good, bad
 
@@ -956,14 +950,22 @@ class RandomTest(DeviceSetup):
                 await env.program_device(device, MODE_SV39)
                 self.flips += 1
                 continue
-            device, vaddr = rng.choice(self.remappable)
+            # Write protection is taken back as often as it is given, so the share of
+            # faulting writes stays low.
+            if self.protected and rng.random() < 0.5:
+                device, vaddr = self.protected.pop()
+            else:
+                device, vaddr = rng.choice(self.remappable)
             pscid = self.pscids[device]
             address = env.tables.pte_address(pscid, vaddr, 0, False)
             old = env.tables.words[address]
-            if rng.random() < 0.5:
+            if not old & PTE_W:
+                value = old | PTE_W
+            elif rng.random() < 0.7:
                 value = sv39.make_pte(self.layout.frames(1) >> 12, old & 0x3FF)
             else:
-                value = old ^ PTE_W if old & PTE_R else old
+                value = old & ~PTE_W
+                self.protected.append((device, vaddr))
             env.tables.words[address] = value
             env.write_pte(address, value)
             form = rng.choice(("vaddr_pscid", "vaddr", "pscid", "global"))
@@ -979,8 +981,12 @@ class RandomTest(DeviceSetup):
         else:
             self.rng = random.Random(seed)
         self.remappable = []
+        self.protected = []
         self.commands = []
         self.flips = 0
+        self.overflows = 0
+        first = len(env.scoreboard.all_txns)
+        stale_before = env.model.stale_outcomes
         before = dict(env.tables.words)
         pools = [self.build_space(device) for device in (DISPLAY, CAMERA)]
         for address, value in env.tables.words.items():
@@ -1002,20 +1008,19 @@ class RandomTest(DeviceSetup):
             await env.wait_idle(settings["limit"])
             await self.check_fault_queue_empty(f"random seed {seed}", overflow_allowed=True)
         env.set_backpressure()
-        sb = env.scoreboard
-        summary = sb.summary()
+        txns = env.scoreboard.all_txns[first:]
+        errors = [txn for txn in txns if txn.outcome and txn.outcome.error]
         metric(f"random_{seed}_cycles", env.cycle - start)
-        metric(f"random_{seed}_transactions", summary["transactions"])
-        metric(f"random_{seed}_error_responses", summary["errors"])
-        metric(f"random_{seed}_stale_outcomes", summary["stale_outcomes"])
+        metric(f"random_{seed}_transactions", len(txns))
+        metric(f"random_{seed}_error_responses", len(errors))
+        metric(f"random_{seed}_stale_outcomes", env.model.stale_outcomes - stale_before)
         metric(f"random_{seed}_commands", len(self.commands))
         metric(f"random_{seed}_command_cycles_max",
                max((cycles for _, cycles in self.commands if cycles is not None), default=0))
         metric(f"random_{seed}_mode_flips", self.flips)
-        metric(f"random_{seed}_fault_queue_overflows", getattr(self, "overflows", 0))
+        metric(f"random_{seed}_fault_queue_overflows", self.overflows)
         causes = {}
-        for txn in sb.all_txns:
-            if txn.outcome and txn.outcome.error:
-                causes[txn.outcome.value] = causes.get(txn.outcome.value, 0) + 1
+        for txn in errors:
+            causes[txn.outcome.value] = causes.get(txn.outcome.value, 0) + 1
         metric(f"random_{seed}_causes", ",".join(f"{cause}:{count}" for cause, count in
                                                   sorted(causes.items())) or "none")
