@@ -480,7 +480,8 @@ class CommandDrainTest(ControlTest):
 @pyuvm.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 class CommandBusyTest(ControlTest):
     """A CMD write while a command runs sets CMD_ERROR and starts nothing; CMD_ERROR and
-    CMD_DONE clear by writing 1, and CMD_BUSY agrees with the irq."""
+    CMD_DONE clear by writing 1, CMD_BUSY agrees with the irq, and a command keeps the
+    operands it was written with."""
 
     async def expect(self, address: int, mask: int, value: int, label: str):
         seen = await self.env.read_register(address) & mask
@@ -492,7 +493,7 @@ class CommandBusyTest(ControlTest):
         settings = self.settings
         env = self.env
         busy_mask = iommu.STATUS_CMD_BUSY | iommu.STATUS_CMD_ERROR
-        await self.setup_control(settings["seed"], 1, tuple(settings["pte_latency"]))
+        await self.setup_control(settings["seed"], 2, tuple(settings["pte_latency"]))
         page = self.regions[DISPLAY][0]
         await env.wait_for(issue(env, DISPLAY, False, page), settings["limit"])
 
@@ -579,6 +580,27 @@ class CommandBusyTest(ControlTest):
         if int(env.dut.irq.value):
             self.error("irq high two cycles after CMD_DONE was cleared")
         await env.read_register(iommu.REG_STATUS)
+        await env.write_register(iommu.REG_IRQ_STATUS, iommu.IRQ_CMD_DONE)
+
+        # Operands changed while the command runs do not change it
+        other = self.regions[DISPLAY][1]
+        await env.wait_for(issue(env, DISPLAY, False, page + 0x80), settings["limit"])
+        old = self.remap(DISPLAY, page)
+        env.rams[DISPLAY].hold_address(False, True)
+        held = issue(env, DISPLAY, False, other)
+        for _ in range(settings["limit"]):
+            if held.txn is not None and held.txn.presented is not None:
+                break
+            await env.wait_cycles(1)
+        run = await self.start_command("vaddr", page + 0x80)
+        await env.write_register(iommu.REG_CMD_VADDR_LO, other & 0xFFFF_FFFF)
+        await env.write_register(iommu.REG_CMD_VADDR_HI, other >> 32)
+        env.rams[DISPLAY].hold_address(False, False)
+        await self.finish_command(run, settings["limit"])
+        after = await env.wait_for(issue(env, DISPLAY, False, page + 0x80), settings["limit"])
+        metric("busy_operand_read_paddr", hex(after.downstream_addr)
+               if after.downstream_addr is not None else "none")
+        self.check_stale(run, DISPLAY, old, "operands changed while busy")
         await env.wait_idle(settings["limit"])
 
 
