@@ -25,6 +25,8 @@ FENCE_CYCLES = {"global": 4, "pscid": STLB_SETS + 4, "vaddr": 2 * STLB_SETS + 4,
                 "vaddr_pscid": 2 * STLB_SETS + 4}
 AFTER_WALK_CYCLES = 4
 
+SUPERPAGE = 1 << 21
+
 # PTE port activity closer than this belongs to one run of walks
 WALK_GAP_CYCLES = 8
 
@@ -47,12 +49,13 @@ def fence_target(form: str) -> int:
 
 
 def covers(form: str, pscid: int, vaddr: int, device_pscid: int, page_vaddr: int,
-           is_global: bool) -> bool:
-    """Whether a command must remove a translation, by the SFENCE.VMA rules."""
+           is_global: bool, size: int = FRAME) -> bool:
+    """Whether a command must remove a translation of a page of `size` bytes, by the
+    SFENCE.VMA rules."""
     use_vaddr, use_pscid = FORMS[form]
     if use_pscid and (is_global or device_pscid != pscid):
         return False
-    return not use_vaddr or vaddr >> 12 == page_vaddr >> 12
+    return not use_vaddr or vaddr // size == page_vaddr // size
 
 
 # REGISTER PORT AND IRQ WATCH
@@ -229,13 +232,14 @@ class ControlTest(DeviceSetup):
                        f"still reads CMD_BUSY afterwards ({status:#x})")
         return run.completed - run.written
 
-    def check_stale(self, run: CommandRun, device: int, old_frame: int, label: str):
+    def check_stale(self, run: CommandRun, device: int, old_frame: int, label: str,
+                    size: int = FRAME):
         """No transaction of the device to the old frame is issued after the command
         completes or still open at its completion."""
         for txn in self.env.scoreboard.all_txns:
             if txn.device != device or txn.presented is None or txn.downstream_addr is None:
                 continue
-            if txn.downstream_addr >> 12 != old_frame >> 12:
+            if txn.downstream_addr // size != old_frame // size:
                 continue
             late_issue = txn.presented > run.completed
             late_end = txn.completed is None or txn.completed > run.completed
@@ -610,14 +614,39 @@ class RemapTest(ControlTest):
     """Each round moves or unmaps a page under streaming traffic and issues a command that
     covers it; after completion no access of a covered device goes to the old frame."""
 
+    def remap_superpage(self, device: int, vaddr: int) -> int:
+        """Point a 2 MiB page at fresh frames; returns the old physical base."""
+        env = self.env
+        leaf = env.tables.pte_address(self.pscids[device], vaddr, 1, create=False)
+        old = sv39.pte_ppn(env.tables.words[leaf]) << 12
+        value = sv39.make_pte(self.layout.frames(512, SUPERPAGE) >> 12, USER_RW)
+        env.write_pte(leaf, value)
+        env.tables.words[leaf] = value
+        return old
+
     async def body(self):
         settings = self.settings
         env = self.env
         await self.setup_control(settings["seed"], settings["pages"],
                                  tuple(settings["pte_latency"]))
-        env.set_backpressure(**settings["backpressure"])
         rng = self.rng
-        streams = [Stream(env, device, self.regions[device] + [self.global_page], rng,
+
+        # One 2 MiB page per device, reached through four of its 4 KiB pages
+        superpages = []
+        for device in (DISPLAY, CAMERA):
+            vaddr = self.layout.region()
+            before = set(env.tables.words)
+            env.tables.map(self.pscids[device], vaddr, self.layout.frames(512, SUPERPAGE),
+                           "2m")
+            for address, value in env.tables.words.items():
+                if address not in before:
+                    env.write_pte(address, value)
+            superpages.append(vaddr)
+        inside = [0, 1, 37, 511]
+
+        env.set_backpressure(**settings["backpressure"])
+        streams = [Stream(env, device, self.regions[device] + [self.global_page] +
+                          [superpages[device] + page * FRAME for page in inside], rng,
                           settings["depth"], settings["gap"]) for device in (DISPLAY, CAMERA)]
         for stream in streams:
             cocotb.start_soon(stream.run())
@@ -625,9 +654,25 @@ class RemapTest(ControlTest):
 
         checked = 0
         rounds = 0
+        superpage_rounds = 0
         for _ in range(settings["rounds"]):
             for form in FORMS:
                 device = rng.choice((DISPLAY, CAMERA))
+                if rng.random() < settings["superpage_share"]:
+                    old = self.remap_superpage(device, superpages[device])
+                    vaddr = superpages[device] + rng.randrange(SUPERPAGE // 8) * 8
+                    run = await self.start_command(form, vaddr, self.pscids[device])
+                    if await self.finish_command(run, settings["limit"]) is None:
+                        continue
+                    self.check_older_done(run, "remap")
+                    superpage_rounds += 1
+                    await env.wait_cycles(settings["after_cycles"])
+                    if covers(form, self.pscids[device], vaddr, self.pscids[device],
+                              superpages[device], False, SUPERPAGE):
+                        self.check_stale(run, device, old, f"remap 2 MiB {form}", SUPERPAGE)
+                        checked += 1
+                    continue
+
                 use_global = rng.random() < settings["global_share"]
                 page = self.global_page if use_global else rng.choice(self.regions[device])
                 if self.frames[device][page] is None:
@@ -657,6 +702,7 @@ class RemapTest(ControlTest):
             stream.running = False
         await env.wait_idle(settings["limit"])
         metric("remap_rounds", rounds)
+        metric("remap_superpage_rounds", superpage_rounds)
         metric("remap_checks", checked)
         metric("remap_transactions", len(env.scoreboard.all_txns))
         if not checked:
