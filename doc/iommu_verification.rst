@@ -52,8 +52,9 @@ test uses it.
        low cycles
    * - ``DownstreamRam`` (x2)
      - cocotbext-axi ``AxiRam`` on each downstream port, with SLVERR and DECERR regions,
-       random ready and valid gaps, AxREADY held low on demand, and an AWREADY that waits for
-       WVALID
+       random ready and valid gaps, AxREADY held low on demand, an AWREADY that waits for
+       WVALID, read bursts and B responses of different IDs out of order, and interleaved read
+       beats of different IDs
    * - PTE memory
      - the TLB block's ``PageTableRam`` on ``pte_axi``, fixed or random latency, SLVERR words
    * - APB driver
@@ -105,7 +106,8 @@ prints its figures as ``METRIC`` lines.
    * - ``LatencyTest``
      - per channel, micro-TLB hit, shared-TLB hit and a three-level walk at the 20-cycle
        memory, with and without downstream AxREADY held low, one address per cycle on hits,
-       and the cycles R, W and B add
+       the cycles R, W and B add, a display walk hit by the camera under one context, and
+       one PSCID over two roots kept apart
    * - ``MissTogetherTest``
      - three-level walks started in one cycle on the display AR and both camera channels, on
        both display channels, on both camera channels and on all four (review row I1)
@@ -113,17 +115,21 @@ prints its figures as ``METRIC`` lines.
      - W before AW, AW before W, W held back upstream, an AWREADY that waits for WVALID, and
        an error AW between translated ones
    * - ``FaultTest``
-     - causes 256 (Off and reserved), 260, 12, 13, 15, and 1, 5, 7 at each level, errors
+     - causes 256 (Off and reserved), 260, 12, 13, 15 in U and S mode with SUM clear and
+       set, and 1, 5, 7 at each level, errors
        among other IDs and the same ID with R gaps downstream, SLVERR and DECERR passed
-       through, the queue past 8 records with its overflow, clear and ``irq``
+       through, the queue past 8 records with its overflow, clear and ``irq``, and the record
+       order of four channels faulting in one cycle (a figure, because the records need not
+       be made in one cycle)
    * - ``ContextChangeTest``
      - context writes in both word orders with misses between them, contexts whose own MODE
        field differs, Bare, Off and Sv39 changes under traffic, and one PSCID naming another
        address space on each device (review row I3)
    * - ``RandomTest``
-     - random INCR, FIXED and WRAP bursts of every size from both devices over 4 KiB, 64 KiB
-       and 2 MiB pages, holes and PTE read errors, leaf PTE changes each followed by a command
-       of a random form, mode changes, on fixed seeds
+     - random INCR, FIXED and WRAP bursts of every size from both devices over 4 KiB (some
+       global), 64 KiB, 2 MiB and 1 GiB pages, holes and PTE read errors, leaf PTE changes each
+       followed by a command of a random form, mode changes, responses reordered and read
+       beats interleaved downstream, on fixed seeds
 
 Targets
 -------
@@ -148,3 +154,48 @@ checked as within 140 cycles, two walk bounds of 70.
      - 1
    * - cycles added by R, W and B
      - at most 1
+
+Results
+-------
+
+These figures come from one run of every test on the seeds in ``dv/tests/cases/iommu.json``,
+from random initial state with the checkers bound. Every latency figure meets its target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+   * - three-level walk, each channel, with and without AxREADY held low
+     - 66 cycles
+   * - micro-TLB hit and shared-TLB hit, each channel, both cases
+     - 1 and 3 cycles
+   * - addresses taken and issued per cycle while hitting, each channel
+     - 1
+   * - cycles added by R, W and B, at most
+     - 1, 1 and 1
+   * - walks started in one cycle, first walk of each device
+     - 66 to 68 cycles
+   * - the same, second walk of a device
+     - 134 to 136 cycles
+   * - streaming, 16 KiB read and 8 KiB written under backpressure
+     - 2,985 cycles (display 5.49 and camera 2.74 bytes per cycle)
+   * - random test, three seeds of 960 transactions
+     - 183 error responses, 60 commands (longest 132 cycles from the CMD write to the
+       STATUS read that found it done), no outcome that needed an old image
+
+Every fault cause came back as the model predicted, the queue kept the first eight of twelve
+records and set its overflow flag, and downstream SLVERR and DECERR passed through with no
+record.
+
+Each of the seven tests still fails on one point. The PTE port's reads carry ARCACHE 2 and
+ARPROT 1, and Bluegrass IOMMU interface states 0 for both. The tests keep that check, and the
+failure stays until the document or the design changes.
+
+What the tests leave out:
+
+- Command completion is taken from polled STATUS reads, so the drain rule of commands (review
+  rows I4 and I5) is checked only loosely here.
+- The random test changes leaf PTEs only, and the model's one-image walk relies on it.
+- An overflowed fault queue drops records that the random test then cannot check (3 rounds of
+  36).

@@ -213,7 +213,9 @@ class DownstreamRam(AxiRam):
     """AxiRam on one downstream port, with regions that answer SLVERR or DECERR.
 
     Every downstream port and the PTE port share one SparseMemory, so a DMA access and a
-    walk see the same physical memory.
+    walk see the same physical memory. With reorder set, read bursts and B responses of
+    different IDs are given in random order, every ID in its own order, and with interleave
+    set the beats of up to three read bursts of different IDs are mixed, as AXI4 allows.
     """
 
     def __init__(self, dut, prefix: str, clock, reset, mem, seed: int):
@@ -223,28 +225,71 @@ class DownstreamRam(AxiRam):
         self.prefix = prefix
         self.rng = random.Random(seed)
         self.error_regions: List[tuple] = []    # (start, end, AxiResp)
-        self.pending_read_resp = None
         self.pending_write_resp = None
         # Deep address and W queues, so AxREADY falls only when a test asks for it.
         for sink in (self.read_if.ar_channel, self.write_if.aw_channel, self.write_if.w_channel):
             sink.queue_occupancy_limit = 64
-        self.read_if._read = self.checked_read
+        self.reorder = False
+        self.interleave = False
+        self.reordered = 0
+        self.interleaved = 0
+        self.read_if._process_read = self.answer_reads
         self.write_if._write = self.checked_write
-        self.wrap_send(self.read_if.r_channel, "rresp", "pending_read_resp")
-        self.wrap_send(self.write_if.b_channel, "bresp", "pending_write_resp")
+        self.held_b = []
+        self.wrap_b()
+
+    async def answer_reads(self):
+        # Replaces AxiRamRead's own loop, which answers strictly in AR order.
+        port = self.read_if
+        waiting = []
+        active = []     # bursts being answered, each a list of beats still to send
+        while True:
+            while not port.ar_channel.empty():
+                waiting.append(port.ar_channel.recv_nowait())
+            limit = 3 if self.interleave else 1
+            while waiting and len(active) < limit and not (
+                    self.reorder and len(waiting) == 1 and not active and
+                    self.rng.random() < 0.5):
+                busy = {beats[0].rid for beats in active}
+                heads = [ar for index, ar in enumerate(waiting)
+                         if int(ar.arid) not in busy and
+                         all(int(other.arid) != int(ar.arid) for other in waiting[:index])]
+                if not heads:
+                    break
+                ar = self.rng.choice(heads) if self.reorder else heads[0]
+                self.reordered += ar is not waiting[0]
+                waiting.remove(ar)
+                active.append(self.read_beats(ar))
+            if not active:
+                await RisingEdge(port.clock)
+                continue
+            beats = self.rng.choice(active) if self.interleave else active[0]
+            self.interleaved += self.interleave and beats is not active[0]
+            await port.r_channel.send(beats.pop(0))
+            if not beats:
+                active.remove(beats)
+
+    def read_beats(self, ar) -> list:
+        length = int(ar.arlen)
+        beats = []
+        for index, address in enumerate(burst_addresses(int(ar.araddr), length,
+                                                        int(ar.arsize), int(ar.arburst))):
+            beat = self.read_if.r_channel._transaction_obj()
+            beat.rid = int(ar.arid)
+            beat.rlast = int(index == length)
+            word = address & ~(DATA_BYTES - 1)
+            resp = self.region_resp(word)
+            beat.rresp = int(resp) if resp is not None else 0
+            beat.rdata = 0 if resp is not None else \
+                int.from_bytes(self.read(word % self.size, DATA_BYTES), "little")
+            beats.append(beat)
+        return beats
 
     def region_resp(self, address: int):
         for start, end, resp in self.error_regions:
             if start <= address < end:
                 return resp
         return None
-
-    async def checked_read(self, address, length):
-        resp = self.region_resp(address)
-        if resp is not None:
-            self.pending_read_resp = resp
-            raise IOError("error region")
-        return self.read(address % self.size, length)
 
     async def checked_write(self, address, data):
         resp = self.region_resp(address)
@@ -253,20 +298,42 @@ class DownstreamRam(AxiRam):
             raise IOError("error region")
         self.write(address % self.size, data)
 
-    def wrap_send(self, channel, field_name, pending_name):
+    def wrap_b(self):
+        # B responses wait in held_b; with reorder set they leave in random order across IDs.
+        channel = self.write_if.b_channel
         original = channel.send
 
         async def send(beat):
-            resp = getattr(self, pending_name)
-            if resp is not None:
-                setattr(beat, field_name, int(resp))
-                setattr(self, pending_name, None)
-            await original(beat)
+            if self.pending_write_resp is not None:
+                beat.bresp = int(self.pending_write_resp)
+                self.pending_write_resp = None
+            self.held_b.append(beat)
+
+        async def release():
+            while True:
+                await RisingEdge(self.write_if.clock)
+                if not int(self.dut.rst_n.value):
+                    self.held_b.clear()
+                    continue
+                if not self.held_b or (self.reorder and len(self.held_b) == 1 and
+                                       self.rng.random() < 0.5):
+                    continue
+                heads = [beat for index, beat in enumerate(self.held_b)
+                         if all(int(other.bid) != int(beat.bid)
+                                for other in self.held_b[:index])]
+                beat = self.rng.choice(heads) if self.reorder else heads[0]
+                self.reordered += beat is not self.held_b[0]
+                self.held_b.remove(beat)
+                await original(beat)
 
         channel.send = send
+        cocotb.start_soon(release())
 
     def set_backpressure(self, ready_low: float = 0.0, valid_gap: float = 0.0,
-                         aw_waits_for_w: bool = False):
+                         aw_waits_for_w: bool = False, reorder: bool = False,
+                         interleave: bool = False):
+        self.reorder = reorder
+        self.interleave = interleave
         for sink in (self.read_if.ar_channel, self.write_if.aw_channel,
                      self.write_if.w_channel):
             sink.set_pause_generator(random_pause(self.rng, ready_low) if ready_low else None)
@@ -288,6 +355,19 @@ class DownstreamRam(AxiRam):
         sink = self.write_if.aw_channel if write else self.read_if.ar_channel
         sink.clear_pause_generator()
         sink.pause = hold
+
+
+def burst_addresses(addr: int, length: int, size: int, burst: int) -> List[int]:
+    """Byte address of every beat of an AXI burst."""
+    step = 1 << size
+    aligned = addr & ~(step - 1)
+    if burst == iommu.BURST_FIXED:
+        return [addr] * (length + 1)
+    if burst == iommu.BURST_WRAP:
+        span = step * (length + 1)
+        low = addr // span * span
+        return [low + (aligned - low + step * beat) % span for beat in range(length + 1)]
+    return [addr] + [aligned + step * beat for beat in range(1, length + 1)]
 
 
 # SIGNAL ACCESS
@@ -413,12 +493,14 @@ class IommuEnv(uvm_env):
 
     def set_backpressure(self, up_valid_gap=0.0, up_ready_low=0.0, down_ready_low=0.0,
                          down_valid_gap=0.0, aw_waits_for_w=False, pte_ready_low=0.0,
-                         pte_out_of_order=False, pte_r_gap=0.0):
+                         pte_out_of_order=False, pte_r_gap=0.0, down_reorder=False,
+                         down_interleave=False):
         """Random valid gaps and ready-low cycles; no argument turns them all off."""
         for master in self.masters:
             master.set_backpressure(up_valid_gap, up_ready_low)
         for ram in self.rams:
-            ram.set_backpressure(down_ready_low, down_valid_gap, aw_waits_for_w)
+            ram.set_backpressure(down_ready_low, down_valid_gap, aw_waits_for_w, down_reorder,
+                                 down_interleave)
         ar = self.pte_memory.ar_channel
         ar.set_pause_generator(random_pause(self.pte_memory.rng, pte_ready_low)
                                if pte_ready_low else None)
@@ -549,6 +631,8 @@ class IommuEnv(uvm_env):
                      f"{PTE_READ_FIELDS}")
         for name, value in sb.summary().items():
             metric(f"scoreboard_{name}", value)
+        metric("downstream_reads_reordered", sum(ram.reordered for ram in self.rams))
+        metric("downstream_beats_interleaved", sum(ram.interleaved for ram in self.rams))
         if sb.errors:
             shown = "\n".join(sb.errors[:20])
             raise AssertionError(f"{len(sb.errors)} errors, first ones:\n{shown}")

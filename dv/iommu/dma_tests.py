@@ -14,9 +14,9 @@ from bg_iommu_model.model import (BURST_FIXED, BURST_INCR, BURST_WRAP, CAUSE_DIS
                                   CAUSE_TYPE_DISALLOWED, MODE_BARE, MODE_OFF, MODE_RESERVED,
                                   MODE_SV39)
 from bg_iommu_model.tables import SUPER_RW, USER_RW, USER_RX
-from bg_iommu_tb import IommuEnv, metric
+from bg_iommu_tb import IommuEnv, burst_addresses, metric
 from bg_model import sv39
-from bg_model.sv39 import PTE_A, PTE_D, PTE_R, PTE_U, PTE_V, PTE_W, PTE_X
+from bg_model.sv39 import PTE_A, PTE_D, PTE_G, PTE_R, PTE_U, PTE_V, PTE_W, PTE_X
 from cocotbext.axi import AxiResp
 
 CASES = json.loads((Path(__file__).resolve().parents[1] / "tests" / "cases" /
@@ -307,7 +307,8 @@ class DeviceSetup(IommuTest):
 @pyuvm.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 class LatencyTest(DeviceSetup):
     """Micro-TLB hit, shared-TLB hit and three-level walk per channel at a 20-cycle PTE
-    memory, with and without downstream backpressure, and one address per cycle on hits."""
+    memory, with and without downstream backpressure, one address per cycle on hits, and a
+    translation shared by two devices under one context but not under one PSCID alone."""
 
     async def body(self):
         settings = self.settings
@@ -356,6 +357,45 @@ class LatencyTest(DeviceSetup):
             if accept_gap != 1 or issue_gap != 1:
                 self.error(f"{label}: hits not taken one per cycle, largest gaps: accept "
                            f"{accept_gap}, downstream issue {issue_gap}")
+
+        # One PSCID over two roots keeps translations apart, and one context shares them. The
+        # camera takes PSCID 1 with another root before the display's walk, so the walk's leaf
+        # is cached for the display alone, and a command comes before the camera reuses the
+        # PSCID for the display's address space, as the driver rule asks.
+        limit = settings["stlb_hit"]
+        key = settings["other_root_key"]
+        page = self.fresh_page(DISPLAY)
+        before = set(env.tables.words)
+        other_root = sv39.satp_value(sv39.SATP_MODE_SV39, DISPLAY_PSCID,
+                                     sv39.satp_ppn(env.tables.context(key)))
+        self.layout.map_pages(key, page, 1)
+        for address, value in env.tables.words.items():
+            if address not in before:
+                env.write_pte(address, value)
+        await env.program_device(CAMERA, MODE_SV39, other_root)
+        await self.measure(DISPLAY, False, page)
+        reads = len(env.pte_reads)
+        separate = await self.measure(CAMERA, False, page + 0x80)
+        walked = len(env.pte_reads) - reads
+        metric("latency_camera_same_pscid_other_root", separate)
+        metric("latency_camera_pte_reads_same_pscid_other_root", walked)
+        if not walked:
+            self.error("camera under the display's PSCID with another root took the display's "
+                       "translation without a walk")
+
+        await env.command(use_pscid=True, pscid=DISPLAY_PSCID)
+        await env.program_device(CAMERA, MODE_SV39, self.contexts[DISPLAY])
+        page = self.fresh_page(DISPLAY)
+        await self.measure(DISPLAY, False, page)
+        reads = len(env.pte_reads)
+        shared = await self.measure(CAMERA, False, page + 0x40)
+        walked = len(env.pte_reads) - reads
+        metric("latency_camera_hit_on_display_walk_one_context", shared)
+        metric("latency_camera_pte_reads_one_context", walked)
+        if shared is None or shared > limit or walked:
+            self.error(f"camera under the display's context: latency {shared} with {walked} "
+                       f"PTE reads, a shared-TLB hit within {limit} and no walk expected")
+        await env.program_device(CAMERA, MODE_SV39, self.contexts[CAMERA])
 
         # R, W and B with every ready high
         for kind in ("r", "w", "b"):
@@ -521,6 +561,23 @@ class FaultTest(DeviceSetup):
         info = await env.read_register(iommu.REG_FQ_HEAD_INFO)
         if info:
             self.error(f"FQ_HEAD_INFO {info:#x} with the queue empty")
+
+        # Four channels faulting in one cycle. Their records enter in channel order only if
+        # they are made in one cycle, which the block does not promise, so the order is a
+        # figure and not a check.
+        await env.program_device(DISPLAY, MODE_OFF)
+        for device in (DISPLAY, CAMERA):
+            env.masters[device].read(0x5000, 0, ident=1)
+            env.masters[device].write(0x6000, [4], ident=2)
+        await env.wait_idle(500)
+        accepts = {txn.accept for txn in env.scoreboard.all_txns[-4:]}
+        records, _ = await self.check_fault_queue_empty("one_cycle")
+        metric("fault_one_cycle_accepts", len(accepts))
+        metric("fault_one_cycle_record_order",
+               ",".join(f"{record.device}{'w' if record.write else 'r'}" for record in records))
+        if len(records) != 4:
+            self.error(f"four faults in one cycle left {len(records)} records")
+        await env.program_device(DISPLAY, MODE_SV39, self.contexts[DISPLAY])
         await env.program_device(CAMERA, MODE_SV39, self.contexts[CAMERA])
 
         # Bursts that cross a page, and ones that only reach its end
@@ -565,6 +622,31 @@ class FaultTest(DeviceSetup):
                 await env.wait_idle(4000)
                 await self.expect_records(f"page_{DEVICE_LABELS[device]}_{batch // 6}",
                                           expected)
+
+        # S-mode devices, with SUM clear and set
+        super_rx = PTE_V | PTE_R | PTE_X | PTE_A | PTE_D
+        for device in (DISPLAY, CAMERA):
+            user = self.page(device, USER_RW | PTE_X)
+            supervisor = self.page(device, SUPER_RW)
+            supervisor_code = self.page(device, super_rx)
+            for sum_bit, cases in (
+                    (0, [(False, supervisor, 0b010, None), (True, supervisor, 0b010, None),
+                         (False, supervisor_code, PROT_FETCH, None),
+                         (False, user, 0b010, 13), (True, user, 0b010, 15),
+                         (False, user, PROT_FETCH, 12)]),
+                    (1, [(False, user, 0b010, None), (True, user, 0b010, None),
+                         (False, user, PROT_FETCH, 12), (False, supervisor, 0b010, None)])):
+                await env.program_device(device, MODE_SV39, priv_s=1, sum_bit=sum_bit)
+                expected = []
+                for write, vaddr, prot, cause in cases:
+                    issue(env, device, write, vaddr + 8 * rng.randrange(32), rng.randrange(4),
+                          ident=rng.randrange(16), prot=prot)
+                    if cause is not None:
+                        expected.append(cause)
+                await env.wait_idle(2000)
+                await self.expect_records(f"supervisor_{DEVICE_LABELS[device]}_sum{sum_bit}",
+                                          expected)
+            await env.program_device(device, MODE_SV39)
 
         # Access faults from an error on a PTE read, at each level
         for device in (DISPLAY, CAMERA):
@@ -830,18 +912,6 @@ class ContextChangeTest(DeviceSetup):
 
 
 # RANDOM
-def beat_addresses(addr: int, length: int, size: int, burst: int) -> List[int]:
-    step = 1 << size
-    aligned = addr & ~(step - 1)
-    if burst == BURST_FIXED:
-        return [addr] * (length + 1)
-    if burst == BURST_WRAP:
-        span = step * (length + 1)
-        low = addr // span * span
-        return [low + (aligned - low + step * beat) % span for beat in range(length + 1)]
-    return [addr] + [aligned + step * beat for beat in range(1, length + 1)]
-
-
 def lane_strobe(addr: int, size: int) -> int:
     step = 1 << size
     lane = addr % DATA_LANES
@@ -854,8 +924,10 @@ DATA_LANES = 8
 
 @pyuvm.test(timeout_time=TIMEOUT_MS * 6, timeout_unit="ms")
 class RandomTest(DeviceSetup):
-    """Random bursts of every kind from both devices with page-table changes, each followed
-    by a covering command, and device mode changes, on fixed seeds."""
+    """Random bursts of every kind from both devices over 4 KiB (some global), 64 KiB, 2 MiB
+    and 1 GiB pages, with leaf PTE changes each followed by a command of a random form (a
+    PSCID-only command leaves a global page's old translation legal), and mode changes, on
+    fixed seeds."""
 
     async def body(self):
         for seed in seeds_to_run(self.settings):
@@ -878,7 +950,7 @@ class RandomTest(DeviceSetup):
                     layout.map_pages(pscid, vaddr, 1, rng.choice(partial))
                 bad.append(vaddr)
                 continue
-            layout.map_pages(pscid, vaddr, 1, USER_RW | PTE_X)
+            layout.map_pages(pscid, vaddr, 1, USER_RW | PTE_X | (PTE_G if page % 4 == 3 else 0))
             good.append(vaddr)
             self.remappable.append((device, vaddr))
         napot = region + (1 << 21)
@@ -888,6 +960,10 @@ class RandomTest(DeviceSetup):
         paddr = layout.frames(512, align=1 << 21)
         self.env.tables.map(pscid, mega, paddr, "2m", USER_RW | PTE_X)
         good += [mega + rng.randrange(512) * FRAME for _ in range(4)]
+        giga = layout.region()
+        self.env.tables.map(pscid, giga, layout.frames(1 << 18, align=1 << 30), "1g",
+                            USER_RW | PTE_X)
+        good += [giga + rng.randrange(1 << 18) * FRAME for _ in range(4)]
         broken = region + (8 << 21)
         layout.map_pages(pscid, broken, 1, USER_RW)
         self.env.pte_error(self.env.tables.pte_address(pscid, broken, 0, False))
@@ -919,7 +995,7 @@ class RandomTest(DeviceSetup):
         if write:
             data = [rng.getrandbits(64) for _ in range(length + 1)]
             strobes = [lane_strobe(addr, size) for addr in
-                       beat_addresses(vaddr, length, size, burst)]
+                       burst_addresses(vaddr, length, size, burst)]
             return self.env.masters[device].write(vaddr, data, size=size, ident=ident,
                                                   burst=burst, strb=strobes)
         prot = PROT_FETCH if rng.random() < settings["fetch_share"] else 0b010
