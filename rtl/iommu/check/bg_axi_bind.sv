@@ -2,8 +2,7 @@ bind bg_iommu_top bg_axi_checker #(
     .ID_WIDTH(ID_WIDTH),
     .ADDR_WIDTH(bg_iommu_pkg::DMA_ADDR_WIDTH),
     .DATA_WIDTH(bg_iommu_pkg::DMA_DATA_WIDTH),
-    .BLOCK_IS_MANAGER(1'b0),
-    .NO_READ_INTERLEAVE(1'b1)
+    .BLOCK_IS_MANAGER(1'b0)
 ) u_s0_axi_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -97,8 +96,7 @@ bind bg_iommu_top bg_axi_checker #(
     .ID_WIDTH(ID_WIDTH),
     .ADDR_WIDTH(bg_iommu_pkg::DMA_ADDR_WIDTH),
     .DATA_WIDTH(bg_iommu_pkg::DMA_DATA_WIDTH),
-    .BLOCK_IS_MANAGER(1'b0),
-    .NO_READ_INTERLEAVE(1'b1)
+    .BLOCK_IS_MANAGER(1'b0)
 ) u_s1_axi_checker (
     .clk(clk),
     .rst_n(rst_n),

@@ -6,15 +6,14 @@ module bg_axi_checker #(
     parameter bit HAS_READ = 1'b1,
     parameter bit HAS_WRITE = 1'b1,
     parameter bit BLOCK_IS_MANAGER = 1'b0,  // downstream and PTE views
-    parameter bit NO_READ_INTERLEAVE = 1'b0,
     parameter bit PTE_READS = 1'b0,  // single-beat 8-byte reads with fixed ARCACHE and ARPROT
     parameter logic [3:0] PTE_ARCACHE = 4'd0,
     parameter logic [2:0] PTE_ARPROT = 3'd0,
     parameter int unsigned MAX_READS_PER_ID = 0,  // 0 is no limit
     parameter int unsigned DEPTH = 32  // transactions tracked per ID and W bursts ahead
 ) (
-    // A view without a write channel, without a read limit or with interleaving allowed
-    // leaves some ports and tracking unread.
+    // A view without a write channel or without a read limit leaves some ports and
+    // tracking unread.
     /* verilator lint_off UNUSEDSIGNAL */
     input logic clk,
     input logic rst_n,
@@ -132,20 +131,6 @@ module bg_axi_checker #(
             + COUNT_WIDTH'(ar_handshake && (arid == ID_WIDTH'(id)))
             - COUNT_WIDTH'(r_last_handshake && (rid == ID_WIDTH'(id)));
       end
-    end
-  end
-
-  // READ BURST IN PROGRESS
-  logic read_burst_open_q;
-  logic [ID_WIDTH-1:0] read_burst_id_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      read_burst_open_q <= 1'b0;
-      read_burst_id_q   <= '0;
-    end else if (r_handshake) begin
-      read_burst_open_q <= !rlast;
-      read_burst_id_q   <= rid;
     end
   end
 
@@ -339,15 +324,6 @@ module bg_axi_checker #(
     read_tracking_capacity :
     assert property (disable iff (!rst_n || ($time == 0))
         ar_handshake |-> ar_open < COUNT_WIDTH'(DEPTH));
-
-    if (NO_READ_INTERLEAVE) begin : g_no_interleave
-      // AXI4 lets a subordinate interleave R beats of different IDs. The block adds none of
-      // its own, and it forwards downstream bursts whole when the subordinate sends them
-      // whole, as the test memories do.
-      r_burst_not_interleaved :
-      assert property (disable iff (!rst_n || ($time == 0))
-          rvalid && read_burst_open_q |-> rid == read_burst_id_q);
-    end
 
     if (PTE_READS) begin : g_pte_reads
       ar_single_beat :

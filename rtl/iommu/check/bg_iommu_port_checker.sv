@@ -4,7 +4,8 @@ module bg_iommu_port_checker #(
     parameter int unsigned PAGE_OFFSET = 12,
     parameter int unsigned DATA_WIDTH = 64,
     parameter int unsigned DEPTH = 16,  // open transactions tracked per ID
-    parameter int unsigned SEQ_WIDTH = 8  // channel order window, twice the span checked
+    parameter int unsigned SEQ_WIDTH = 8,  // channel order window, twice the span checked
+    parameter int unsigned ARRIVALS = 16  // downstream beats waiting to be passed up
 ) (
     input logic clk,
     input logic rst_n,
@@ -101,6 +102,14 @@ module bg_iommu_port_checker #(
   logic [SEQS-1:0] open_q;
   logic [SEQS-1:0] issued_q;
 
+  // DOWNSTREAM ARRIVAL ORDER
+  localparam int unsigned ARRIVAL_PTR_WIDTH = $clog2(ARRIVALS);
+  logic [ID_WIDTH-1:0] arrival_id_q[ARRIVALS];
+  logic [ARRIVAL_PTR_WIDTH-1:0] arrival_head_q;
+  logic [ARRIVAL_PTR_WIDTH-1:0] arrival_tail_q;
+  logic [ARRIVAL_PTR_WIDTH:0] arrival_count_q;
+  logic [IDS-1:0] pass_open_q;  // pass-through burst started upstream, RLAST not yet given
+
   // UPSTREAM REQUEST
   request_t up_request;
   logic [PTR_WIDTH:0] up_open;
@@ -136,6 +145,46 @@ module bg_iommu_port_checker #(
   assign head_down_code = head_received ? code_q[up_resp_id][head[PTR_WIDTH-1:0]] : down_resp_code;
   assign head_seq = seq_q[up_resp_id][head[PTR_WIDTH-1:0]];
   assign error_done = up_resp_done && head_open && !head_issued;
+
+  // PASS-THROUGH ORDER
+  // Responses are passed up in the order they arrive downstream. A beat passed up in its
+  // arrival cycle does not wait in the FIFO.
+  logic pass_beat;
+  logic arrival_waiting;
+  logic [ID_WIDTH-1:0] arrival_next_id;
+  logic arrival_push;
+  logic arrival_pop;
+
+  assign pass_beat = up_resp_handshake && head_open && head_issued;
+  assign arrival_waiting = arrival_count_q != '0;
+  assign arrival_next_id = arrival_waiting ? arrival_id_q[arrival_head_q] : down_resp_id;
+  assign arrival_push = down_resp_handshake && !(pass_beat && !arrival_waiting);
+  assign arrival_pop = pass_beat && arrival_waiting;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      arrival_head_q  <= '0;
+      arrival_tail_q  <= '0;
+      arrival_count_q <= '0;
+      pass_open_q     <= '0;
+    end else begin
+      if (arrival_push) begin
+        arrival_id_q[arrival_tail_q] <= down_resp_id;
+        arrival_tail_q <= arrival_tail_q + 1'b1;
+      end
+
+      if (arrival_pop) begin
+        arrival_head_q <= arrival_head_q + 1'b1;
+      end
+
+      arrival_count_q <= arrival_count_q + (ARRIVAL_PTR_WIDTH + 1)'(arrival_push)
+          - (ARRIVAL_PTR_WIDTH + 1)'(arrival_pop);
+
+      if (pass_beat) begin
+        pass_open_q[up_resp_id] <= !up_resp_last;
+      end
+    end
+  end
 
   // DOWNSTREAM REQUEST
   logic [PTR_WIDTH:0] down_issue;
@@ -281,6 +330,18 @@ module bg_iommu_port_checker #(
   error_response_slverr :
   assert property (up_resp_valid && head_open && !head_issued
       |-> up_resp_code == RESP_SLVERR && up_resp_data == '0);
+
+  pass_through_in_arrival_order :
+  assert property (pass_beat |-> (arrival_waiting || down_resp_handshake)
+      && up_resp_id == arrival_next_id);
+
+  arrival_capacity :
+  assert property (arrival_push |-> arrival_count_q < (ARRIVAL_PTR_WIDTH + 1)'(ARRIVALS));
+
+  // AXI4 lets R beats of different IDs interleave, and the block passes downstream
+  // interleaving up. Its own error beats never fall inside a passed-through burst.
+  error_beat_outside_bursts :
+  assert property (up_resp_valid && head_open && !head_issued |-> pass_open_q == '0);
 
   error_after_older_responses :
   assert property (up_resp_valid && head_open && !head_issued |-> !older_open);
