@@ -536,17 +536,24 @@ class CommandBusyTest(ControlTest):
             (busy_setups if status & iommu.STATUS_CMD_BUSY else idle_setups).append(setup)
             if idle_setups:
                 break
+        await env.wait_cycles(4)
         completed = self.watch.completion_after(run.written)
         metric("busy_completion_after_write", None if completed is None
                else completed - run.written)
+        metric("busy_status_setups", f"busy {busy_setups[-3:]} idle {idle_setups}")
+        metric("busy_irq_rises", self.watch.irq_rises[-3:])
         if completed is None or not idle_setups:
-            self.error("held command never completed after the release")
+            self.error(f"held command written in cycle {run.written} never completed after "
+                       f"the release: STATUS busy at setups {busy_setups[-3:]}, idle at "
+                       f"{idle_setups}, irq rises {self.watch.irq_rises[-3:]}")
         else:
             last_busy = max(busy_setups) if busy_setups else None
             if (last_busy is not None and last_busy > completed) or idle_setups[0] <= completed:
                 self.error(f"CMD_BUSY read 1 up to setup cycle {last_busy} and 0 from "
-                           f"{idle_setups[0]}, but irq puts the completion in cycle "
-                           f"{completed}")
+                           f"setup cycle {idle_setups[0]}, but irq rose in cycle "
+                           f"{completed + 2}, so CMD_DONE was set at the end of cycle "
+                           f"{completed}, which is the completion cycle and must still read "
+                           f"CMD_BUSY 1")
         await self.expect(iommu.REG_STATUS, busy_mask, iommu.STATUS_CMD_ERROR,
                           "after completion")
         await self.expect(iommu.REG_IRQ_STATUS, iommu.IRQ_CMD_DONE, iommu.IRQ_CMD_DONE,
