@@ -193,8 +193,8 @@ bind bg_iommu_top bg_axi_checker #(
     .HAS_WRITE(1'b0),
     .BLOCK_IS_MANAGER(1'b1),
     .PTE_READS(1'b1),
-    .PTE_ARCACHE(4'b0000),
-    .PTE_ARPROT(3'b000),
+    .PTE_ARCACHE(4'b0010),
+    .PTE_ARPROT(3'b001),
     .MAX_READS_PER_ID(1)
 ) u_pte_axi_checker (
     .clk(clk),
