@@ -493,6 +493,53 @@ class CommandBusyTest(ControlTest):
             self.error(f"{label}: register {address:#x} & {mask:#x} reads {seen:#x}, "
                        f"{value:#x} expected")
 
+    async def poll_busy(self, run: CommandRun, phase: int, label: str, name: str):
+        """Read STATUS until CMD_BUSY is clear, starting `phase` cycles late, and check the
+        last busy and first idle reads against the completion cycle that irq gives."""
+        env = self.env
+        await env.wait_cycles(phase)
+        busy_setups = []
+        idle_setups = []
+        for _ in range(self.settings["polls"]):
+            count = len(self.watch.accesses)
+            status = await env.read_register(iommu.REG_STATUS)
+            setup = self.watch.accesses[count].setup if len(self.watch.accesses) > count \
+                else None
+            (busy_setups if status & iommu.STATUS_CMD_BUSY else idle_setups).append(setup)
+            if idle_setups:
+                break
+        await env.wait_cycles(4)
+        completed = self.watch.completion_after(run.written)
+        metric(f"busy_{name}_status_setups", f"busy {busy_setups[-2:]} idle {idle_setups}")
+        metric(f"busy_{name}_completion", completed)
+        if completed is None or not idle_setups:
+            self.error(f"{label} written in cycle {run.written} never completed after the "
+                       f"release: STATUS busy at setups {busy_setups[-3:]}, idle at "
+                       f"{idle_setups}, irq rises {self.watch.irq_rises[-3:]}")
+            return
+        last_busy = max(busy_setups) if busy_setups else None
+        if (last_busy is not None and last_busy > completed) or idle_setups[0] <= completed:
+            self.error(f"{label}: CMD_BUSY read 1 up to setup cycle {last_busy} and 0 from "
+                       f"setup cycle {idle_setups[0]}, but irq rose in cycle {completed + 2}, "
+                       f"so CMD_DONE was set at the end of cycle {completed}, which is the "
+                       f"completion cycle and must still read CMD_BUSY 1")
+
+    async def held_command(self, page: int, phase: int):
+        """A global command kept busy by an older read held downstream, then polled."""
+        env = self.env
+        env.rams[DISPLAY].hold_address(False, True)
+        held = issue(env, DISPLAY, False, page)
+        for _ in range(self.settings["limit"]):
+            if held.txn is not None and held.txn.presented is not None:
+                break
+            await env.wait_cycles(1)
+        run = await self.start_command("global")
+        await env.wait_cycles(self.settings["hold_cycles"])
+        env.rams[DISPLAY].hold_address(False, False)
+        await self.poll_busy(run, phase, f"held command, phase {phase}", f"phase{phase}")
+        await env.write_register(iommu.REG_IRQ_STATUS, iommu.IRQ_CMD_DONE)
+        await env.wait_for(held, self.settings["limit"])
+
     async def body(self):
         settings = self.settings
         env = self.env
@@ -526,34 +573,7 @@ class CommandBusyTest(ControlTest):
 
         # Poll STATUS through the completion to compare CMD_BUSY with the irq
         env.rams[DISPLAY].hold_address(False, False)
-        busy_setups = []
-        idle_setups = []
-        for _ in range(settings["polls"]):
-            count = len(self.watch.accesses)
-            status = await env.read_register(iommu.REG_STATUS)
-            setup = self.watch.accesses[count].setup if len(self.watch.accesses) > count \
-                else None
-            (busy_setups if status & iommu.STATUS_CMD_BUSY else idle_setups).append(setup)
-            if idle_setups:
-                break
-        await env.wait_cycles(4)
-        completed = self.watch.completion_after(run.written)
-        metric("busy_completion_after_write", None if completed is None
-               else completed - run.written)
-        metric("busy_status_setups", f"busy {busy_setups[-3:]} idle {idle_setups}")
-        metric("busy_irq_rises", self.watch.irq_rises[-3:])
-        if completed is None or not idle_setups:
-            self.error(f"held command written in cycle {run.written} never completed after "
-                       f"the release: STATUS busy at setups {busy_setups[-3:]}, idle at "
-                       f"{idle_setups}, irq rises {self.watch.irq_rises[-3:]}")
-        else:
-            last_busy = max(busy_setups) if busy_setups else None
-            if (last_busy is not None and last_busy > completed) or idle_setups[0] <= completed:
-                self.error(f"CMD_BUSY read 1 up to setup cycle {last_busy} and 0 from "
-                           f"setup cycle {idle_setups[0]}, but irq rose in cycle "
-                           f"{completed + 2}, so CMD_DONE was set at the end of cycle "
-                           f"{completed}, which is the completion cycle and must still read "
-                           f"CMD_BUSY 1")
+        await self.poll_busy(run, 0, "held command", "first")
         await self.expect(iommu.REG_STATUS, busy_mask, iommu.STATUS_CMD_ERROR,
                           "after completion")
         await self.expect(iommu.REG_IRQ_STATUS, iommu.IRQ_CMD_DONE, iommu.IRQ_CMD_DONE,
@@ -612,6 +632,11 @@ class CommandBusyTest(ControlTest):
         metric("busy_operand_read_paddr", hex(after.downstream_addr)
                if after.downstream_addr is not None else "none")
         self.check_stale(run, DISPLAY, old, "operands changed while busy")
+        await env.write_register(iommu.REG_IRQ_STATUS, iommu.IRQ_CMD_DONE)
+
+        # Every phase of the three-cycle poll against the completion cycle
+        for phase in range(3):
+            await self.held_command(page + 0x100, phase)
         await env.wait_idle(settings["limit"])
 
 
