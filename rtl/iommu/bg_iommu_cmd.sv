@@ -118,7 +118,8 @@ module bg_iommu_cmd
   assign fence_use_asid  = use_pscid_q;
   assign fence_asid      = pscid_q;
 
-  assign busy            = state_q != CMD_IDLE;
+  // Busy still reads high in the done cycle, so it falls at the edge that sets CMD_DONE.
+  assign busy            = (state_q != CMD_IDLE) || done_q;
   assign done            = done_q;
 
 endmodule

@@ -32,13 +32,14 @@ module bg_iommu_cmd_checker
   logic                     past_valid_q;
   logic                     past_start_q;
   logic                     past_busy_q;
+  logic                     past_done_q;
   logic                     past_waiting_q;  // fence_valid without fence_ready
   logic                     past_may_complete_q;
   logic [OPERAND_WIDTH-1:0] past_operands_q;
 
   assign accept       = fence_valid && fence_ready;
   assign core_done    = fence_done && accepted_q && !core_done_q;
-  assign may_complete = busy && core_done_q && (&old_zero);
+  assign may_complete = busy && !done && core_done_q && (&old_zero);
   assign operands     = {fence_use_vaddr, fence_vaddr, fence_use_asid, fence_asid};
 
   // SHADOW OF THE RUNNING COMMAND
@@ -49,6 +50,7 @@ module bg_iommu_cmd_checker
       past_valid_q        <= 1'b0;
       past_start_q        <= 1'b0;
       past_busy_q         <= 1'b0;
+      past_done_q         <= 1'b0;
       past_waiting_q      <= 1'b0;
       past_may_complete_q <= 1'b0;
       past_operands_q     <= '0;
@@ -63,6 +65,7 @@ module bg_iommu_cmd_checker
       past_valid_q        <= 1'b1;
       past_start_q        <= start;
       past_busy_q         <= busy;
+      past_done_q         <= done;
       past_waiting_q      <= fence_valid && !fence_ready;
       past_may_complete_q <= may_complete;
       past_operands_q     <= operands;
@@ -81,17 +84,18 @@ module bg_iommu_cmd_checker
   always_comb begin
     if (rst_n) begin
       assert (!start || !busy);
-      assert (!past_valid_q || (busy == ((past_busy_q && !done) || past_start_q)));
+      assert (!past_valid_q || (busy == ((past_busy_q && !past_done_q) || past_start_q)));
       assert (!fence_valid || (busy && !accepted_q));
       assert (!busy || fence_valid || accepted_q);
       assert (!core_done_q || accepted_q);
       assert (busy || (accepted_q == core_done_q));
-      assert (draining == (busy && core_done_q));
+      assert (draining == (busy && !done && core_done_q));
       assert (!past_start_q || fence_valid);
       assert (!past_waiting_q || (fence_valid && (operands == past_operands_q)));
       assert (drain_start == {NUM_CHANNELS{core_done}});
       assert (!past_valid_q || (done == past_may_complete_q));
-      assert (!done || !busy);
+      assert (!done || busy);
+      assert (!past_done_q || !busy);
     end
   end
 
@@ -109,7 +113,7 @@ module bg_iommu_cmd_checker
   assert property (start |-> !busy);
 
   busy_from_start_to_done :
-  assert property (past_valid_q |-> busy == ((past_busy_q && !done) || past_start_q));
+  assert property (past_valid_q |-> busy == ((past_busy_q && !past_done_q) || past_start_q));
 
   // FENCE HANDSHAKE
   fence_after_start :
@@ -125,7 +129,7 @@ module bg_iommu_cmd_checker
   assert property (!busy |-> accepted_q == core_done_q);
 
   drain_after_core_done :
-  assert property (draining == (busy && core_done_q));
+  assert property (draining == (busy && !done && core_done_q));
 
   fence_held_until_ready :
   assert property (past_waiting_q |-> fence_valid && operands == past_operands_q);
@@ -138,8 +142,12 @@ module bg_iommu_cmd_checker
   done_after_drain :
   assert property (past_valid_q |-> done == past_may_complete_q);
 
-  done_ends_busy :
-  assert property (done |-> !busy);
+  // Busy covers the done cycle and falls at its closing edge.
+  done_in_last_busy_cycle :
+  assert property (done |-> busy);
+
+  idle_after_done :
+  assert property (past_done_q |-> !busy);
 
 `endif
 

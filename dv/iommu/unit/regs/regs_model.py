@@ -106,7 +106,7 @@ class RegsModel:
     # OBSERVED VALUES
     @property
     def busy(self):
-        return int(self.state != IDLE)
+        return int(self.state != IDLE or self.done)
 
     def irq_status(self):
         return int(len(self.queue) > 0) | (self.overflow << 1) | (self.cmd_done_status << 2)

@@ -464,13 +464,15 @@ async def command_while_busy(dut):
     assert await h.read(STATUS) & 0b10, "CMD_ERROR lost at completion"
     await h.write(STATUS, 0b1111)  # read-only bits ignore the write
     assert await h.read(STATUS) == 0
-    # The next command can be written in the cycle done is high.
+    # The next command can be written in the cycle after done.
     h.ready_chance = 1.0
     h.done_delay = (2, 2)
     before = len(h.done_cycles)
     await h.write(CMD, 0)
     while len(h.done_cycles) == before:
         await h.cycles(1)
+    # Busy covers the done cycle and falls at its closing edge.
+    await h.cycles(1)
     assert int(dut.cmd_busy.value) == 0
     assert len(h.starts) == 2
     h.check()
@@ -478,7 +480,7 @@ async def command_while_busy(dut):
 
 @cocotb.test()
 async def command_back_to_back(dut):
-    """A command write in the cycle of done starts the next command."""
+    """A command write in the cycle after done starts the next command."""
     h = await new_harness(dut, 7)
     h.done_delay = (1, 4)
     h.ready_chance = 0.5
@@ -491,8 +493,8 @@ async def command_back_to_back(dut):
     while h.apb_queue or h.apb_current is not None:
         await h.cycles(1)
     await h.cycles(20)
-    back_to_back = [cycle for cycle in h.starts if cycle in h.done_cycles]
-    assert back_to_back, f"no start in a done cycle: starts {h.starts}, done {h.done_cycles}"
+    back_to_back = [cycle for cycle in h.starts if cycle - 1 in h.done_cycles]
+    assert back_to_back, f"no start after a done cycle: starts {h.starts}, done {h.done_cycles}"
     assert await h.read(STATUS) & 0b10
     h.check()
 
