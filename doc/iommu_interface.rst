@@ -41,15 +41,18 @@ included. These are ``s*_axi_arready``, ``s*_axi_awready``, ``s*_axi_wready``,
 ``s*_axi_rvalid``, ``s*_axi_bvalid``, ``m*_axi_arvalid``, ``m*_axi_awvalid``,
 ``m*_axi_wvalid``, ``m*_axi_rready``, ``m*_axi_bready``, ``pte_axi_arvalid``,
 ``pte_axi_rready`` and ``pready``. Nothing presented during reset is transferred, and the
-block keeps no trace of it. ``qaccept_n`` and ``qdeny`` are low in reset.
+block keeps no trace of it. ``qaccept_n`` and ``qdeny`` are low from the first rising edge of
+``clk`` with ``rst_n`` low until reset ends.
 
 Reset clears every register to its reset value, so both devices are Off. It clears the fault
 queue, every cached translation, every command and all control state. A transaction that was
 open on any AXI interface when reset was asserted is never answered after it, on any
 interface. Upstream, the master is reset with the block and forgets it. Downstream and on
 the PTE port, the subordinate is reset with the block and never returns the response.
-The block is ready for a transaction in the first cycle after reset ends, once its address
-ready is high (within five cycles with ``qreq_n`` high), and handles it normally.
+A transaction or register access presented in the first cycle after reset ends is handled
+normally. It is transferred once the address ready or ``pready`` is high, within five cycles
+of the end of reset when ``qreq_n`` is high, because the Q-Channel leaves reset stopped and
+opens the ports once the synchronized ``qreq_n`` is high.
 
 Ports
 -----

@@ -248,6 +248,67 @@ RTL, config and SDC, and its detailed routing and the stages after it continued 
 global route. The narrowest figure is the small build's hold slack at BC, +8.8 ps after routing
 against +20 ps planned by the repair margin.
 
+## IOMMU
+
+The Bluegrass IOMMU sits between the display and camera DMA masters and the interconnect as
+an AXI4 pass-through whose address channels are translated through the harts' Sv39 page
+tables. Each device has its own context in the satp format, so a driver can hand it a user
+buffer by virtual address. It is a block of its own (`bg_iommu_top`), with its own file list
+(`rtl/bg_iommu.f`, checkers in `rtl/bg_iommu_check.f`), flow config (`syn/iommu`), tests and
+register header ([include/bg_iommu.h](include/bg_iommu.h)). It instantiates the TLB block's
+translation units directly rather than through a core module shared with `bg_tlb_top`,
+because such a module would move every unit one level down and change the hierarchical names
+that the TLB block's bound checkers, cover points, formal harnesses, testbench probes and
+mutant proofs read.
+
+```
+   display DMA (s0_axi)                  camera DMA (s1_axi)           APB    qreq_n
+    AR     AW     W                        AR     AW     W              |        |
+    |      |      |                        |      |      |       +------v------+ |
+ +--v--+ +-v---+  |                     +--v--+ +-v---+  |       | registers,  | |
+ |addr | |addr |  |                     |addr | |addr |  |       | commands,   | |
+ |ch 0 | |ch 1 |--+-> W router          |ch 2 | |ch 3 |--+-> W   | fault queue |-+-> irq
+ +--+--+ +--+--+      (forward/drop)    +--+--+ +--+--+          +------+------+ |
+    |  core ports 0..3 (micro-TLB, queue)  |      |      fence (commands) |      |
+ +--v-------v------------------------------v------v----------------------v--+   |
+ | translation core: miss tracker (walker d for device d), shared TLB 8x4,  |   |
+ | walk cache 8, two walkers, AXI read port, ordering engine                |===> pte_axi
+ +--+-------+------------------------------+------+-------------------------+   |
+    |       |                              |      |                             |
+  m0_axi AR/AW/W  <-- R/B slices,        m1_axi AR/AW/W  <-- R/B slices,    Q-Channel
+  (physical)          SLVERR errors      (physical)          SLVERR errors  qaccept_n qdeny
+```
+
+Features:
+
+- Four address channels (display AR and AW, camera AR and AW), each on its own core port with
+  a 4-entry micro-TLB, translated once per burst; IDs and every other field pass through.
+- Device modes Off, Bare and Sv39, U or S accesses with SUM, and instruction reads by ARPROT.
+- Downstream AxVALID one cycle after the upstream handshake on a micro-TLB hit, three on a
+  shared-TLB hit, one address per cycle while hitting.
+- One walker per device, so the display and the camera never wait for each other's walks.
+- Block-made SLVERR responses for every fault, after every earlier response of the channel,
+  with a fault record (RISC-V IOMMU cause codes) in an 8-record queue with overflow flag.
+- W beats routed in AW order without waiting for the downstream AWREADY.
+- Context writes through a shadow register, so a context changes whole.
+- SFENCE.VMA-form invalidation commands that complete only when every older DMA transaction
+  has completed, without waiting for the block to be idle.
+- AMBA Q-Channel with deny while busy and the translation core cleared on wake.
+
+The interface is specified in [Bluegrass IOMMU interface](doc/iommu_interface.rst), the
+microarchitecture in [Bluegrass IOMMU microarchitecture](doc/iommu_architecture.rst), the
+channel ordering rules and their Murphi model in [IOMMU channel ordering](doc/iommu_ordering.rst),
+and the tests in [IOMMU verification](doc/iommu_verification.rst).
+
+| target | what it runs |
+|---|---|
+| `lint-iommu` | Verilator `-Wall` and slang on the IOMMU with its checkers (part of `lint`) |
+| `elab-iommu` | the elaboration checks on the IOMMU (part of `elab`) |
+| `test-iommu` | the IOMMU's unit and top-level tests alone (`make test` runs them too) |
+| `synth-iommu` | OpenROAD flow synthesis and slow-corner timing of the IOMMU (part of `synth`) |
+
+IOMMU_RESULTS
+
 ## Known issues
 
 Each line is a test that fails, a target that is missed, a check that was not run, or a
