@@ -188,8 +188,8 @@ figure meets its target.
    * - streaming, 16 KiB read and 8 KiB written under backpressure
      - 2,986 cycles (display 5.49 and camera 2.74 bytes per cycle)
    * - random test, three seeds of 960 transactions
-     - 213 error responses, 56 commands (longest 132 cycles from the CMD write to the
-       STATUS read that found it done), 5 outcomes legal only from an image before a change
+     - 189 error responses, 56 commands (longest 165 cycles from the CMD write to the
+       STATUS read that found it done), 4 outcomes legal only from an image before a change
 
 Every fault cause came back as the model predicted, the queue kept the first eight of twelve
 records and set its overflow flag, and downstream SLVERR, DECERR and EXOKAY passed through
@@ -200,5 +200,5 @@ What the tests leave out:
 - Command completion is taken from polled STATUS reads, a few cycles after it happens, so
   the drain rule of commands (review rows I4 and I5) is checked a little loosely here.
 - The random test changes leaf PTEs only, and the model's one-image walk relies on it.
-- An overflowed fault queue drops records that the random test then cannot check (4 rounds of
+- An overflowed fault queue drops records that the random test then cannot check (3 rounds of
   36).
