@@ -4,3 +4,5 @@ rtl/iommu/check/bg_iommu_wdata_checker.sv
 rtl/iommu/check/bg_iommu_wdata_bind.sv
 rtl/iommu/check/bg_iommu_resp_checker.sv
 rtl/iommu/check/bg_iommu_resp_bind.sv
+rtl/iommu/check/bg_iommu_order_checker.sv
+rtl/iommu/check/bg_iommu_order_bind.sv
