@@ -6,3 +6,5 @@ rtl/iommu/check/bg_iommu_resp_checker.sv
 rtl/iommu/check/bg_iommu_resp_bind.sv
 rtl/iommu/check/bg_iommu_order_checker.sv
 rtl/iommu/check/bg_iommu_order_bind.sv
+rtl/iommu/check/bg_iommu_write_order_checker.sv
+rtl/iommu/check/bg_iommu_write_order_bind.sv
