@@ -406,36 +406,38 @@ module bg_iommu_order_checker
   always_comb begin
     if (rst_n) begin
       // acceptance and take
-      assert (accept == core_request);
-      assert (!accept || (TOTAL_WIDTH'(pending_count_q) < TOTAL_WIDTH'(DEPTH)));
-      assert (!take || (taken_count_q < pending_count_q));
-      assert (total_open <= TOTAL_WIDTH'(MAX_OPEN));
+      accept_is_core_request : assert (accept == core_request);
+      accept_tracked : assert (!accept || (TOTAL_WIDTH'(pending_count_q) < TOTAL_WIDTH'(DEPTH)));
+      take_of_accepted : assert (!take || (taken_count_q < pending_count_q));
+      open_within_limit : assert (total_open <= TOTAL_WIDTH'(MAX_OPEN));
 
       // downstream issue
-      assert (!m_axvalid || issue_ok);
+      issue_in_order : assert (!m_axvalid || issue_ok);
+      issue_held_until_ready :
       assert (!past_ar_waiting_q || (m_axvalid && (m_axid == past_m_axid_q) &&
                                      (m_axppn == past_m_axppn_q) &&
                                      (m_axlen == past_m_axlen_q)));
 
       // error hand-off
-      assert (!err_valid || error_ok);
+      error_after_issued_complete : assert (!err_valid || error_ok);
+      error_held_until_done :
       assert (!past_err_waiting_q || (err_valid && (err_id == past_err_id_q) &&
                                       (err_len == past_err_len_q)));
-      assert (err_done == error_last);
-      assert (complete == up_last);
+      error_done_on_last_beat : assert (err_done == error_last);
+      complete_on_last_beat : assert (complete == up_last);
 
       // upstream R
-      assert (!error_beat || error_beat_ok);
-      assert (!(up_beat && !error_beat) || pass_beat_ok);
-      assert (!down_beat || (beat_count_q < BEAT_COUNT_WIDTH'(BEATS)));
-      assert ((total_open == '0) || open);
+      error_beat_in_order : assert (!error_beat || error_beat_ok);
+      pass_beat_in_order : assert (!(up_beat && !error_beat) || pass_beat_ok);
+      r_path_depth : assert (!down_beat || (beat_count_q < BEAT_COUNT_WIDTH'(BEATS)));
+      open_seen : assert ((total_open == '0) || open);
 
       // drain
-      assert (old_zero == !old_open);
-      assert (!drain_start || old_zero);
-      assert (old_zero || !m_axvalid || head.old);
-      assert (old_zero || !err_valid || head.old);
-      assert (!old_zero || !stale_open);
+      old_zero_exact : assert (old_zero == !old_open);
+      one_drain_at_a_time : assert (!drain_start || old_zero);
+      new_issue_held : assert (old_zero || !m_axvalid || head.old);
+      new_error_held : assert (old_zero || !err_valid || head.old);
+      no_stale_after_drain : assert (!old_zero || !stale_open);
     end
   end
 

@@ -505,40 +505,43 @@ module bg_iommu_write_order_checker
   always_comb begin
     if (rst_n) begin
       // acceptance and take
-      assert (accept == core_request);
-      assert (!accept || (TOTAL_WIDTH'(pending_count_q) < TOTAL_WIDTH'(DEPTH)));
-      assert (!take || (taken_count_q < pending_count_q));
-      assert (total_open <= TOTAL_WIDTH'(MAX_OPEN));
+      aw_accept_is_core_request : assert (accept == core_request);
+      aw_accept_tracked : assert (!accept || (TOTAL_WIDTH'(pending_count_q) < TOTAL_WIDTH'(DEPTH)));
+      aw_take_of_accepted : assert (!take || (taken_count_q < pending_count_q));
+      aw_open_within_limit : assert (total_open <= TOTAL_WIDTH'(MAX_OPEN));
 
       // downstream issue
-      assert (!m_axvalid || issue_ok);
+      aw_issue_in_order : assert (!m_axvalid || issue_ok);
+      aw_issue_held_until_ready :
       assert (!past_aw_waiting_q || (m_axvalid && (m_axid == past_m_axid_q) &&
                                      (m_axppn == past_m_axppn_q) && (m_axlen == past_m_axlen_q)));
 
       // W routing
-      assert (!up_w || up_w_ok);
-      assert (!m_wvalid || down_w_ok);
+      w_taken_after_outcome : assert (!up_w || up_w_ok);
+      w_forwarded_in_order : assert (!m_wvalid || down_w_ok);
+      w_held_until_ready :
       assert (!past_w_waiting_q || (m_wvalid && (m_wdata == past_m_wdata_q) &&
                                     (m_wlast == past_m_wlast_q)));
-      assert (!up_w || (forward_count_q < BEAT_COUNT_WIDTH'(BEATS)));
+      w_path_depth : assert (!up_w || (forward_count_q < BEAT_COUNT_WIDTH'(BEATS)));
 
       // error hand-off and B
-      assert (!err_valid || error_ok);
+      aw_error_after_issued_complete : assert (!err_valid || error_ok);
+      aw_error_held_until_done :
       assert (!past_err_waiting_q || (err_valid && (err_id == past_err_id_q) &&
                                       (err_len == past_err_len_q)));
-      assert (err_done == error_b);
-      assert (complete == up_b);
-      assert (!error_b || error_b_ok);
-      assert (!(up_b && !error_b) || pass_b_ok);
-      assert (!down_b || (response_count_q < BEAT_COUNT_WIDTH'(BEATS)));
-      assert ((total_open == '0) || open);
+      aw_error_done_on_b : assert (err_done == error_b);
+      aw_complete_on_b : assert (complete == up_b);
+      error_b_in_order : assert (!error_b || error_b_ok);
+      pass_b_in_order : assert (!(up_b && !error_b) || pass_b_ok);
+      b_path_depth : assert (!down_b || (response_count_q < BEAT_COUNT_WIDTH'(BEATS)));
+      aw_open_seen : assert ((total_open == '0) || open);
 
       // drain
-      assert (old_zero == !old_open);
-      assert (!drain_start || old_zero);
-      assert (old_zero || !m_axvalid || head.old);
-      assert (old_zero || !err_valid || head.old);
-      assert (!old_zero || !stale_open);
+      aw_old_zero_exact : assert (old_zero == !old_open);
+      aw_one_drain_at_a_time : assert (!drain_start || old_zero);
+      aw_new_issue_held : assert (old_zero || !m_axvalid || head.old);
+      aw_new_error_held : assert (old_zero || !err_valid || head.old);
+      aw_no_stale_after_drain : assert (!old_zero || !stale_open);
     end
   end
 
