@@ -19,3 +19,7 @@ rtl/iommu/check/bg_iommu_port_q_checker.sv
 rtl/iommu/check/bg_axi_bind.sv
 rtl/iommu/check/bg_apb_bind.sv
 rtl/iommu/check/bg_iommu_port_bind.sv
+rtl/iommu/check/bg_iommu_order_checker.sv
+rtl/iommu/check/bg_iommu_order_bind.sv
+rtl/iommu/check/bg_iommu_write_order_checker.sv
+rtl/iommu/check/bg_iommu_write_order_bind.sv
