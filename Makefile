@@ -19,7 +19,7 @@ PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
 # Whole-block runs and the two-walker reruns of the stlb jobs take most of the proof time, so they
 # run outside CI. Every invariant keeps a proof in the CI set.
 PROOFS_EXTRA := progress progress_two_walkers progress_repeat progress_reach stlb_walkers \
-  stlb_bound_walkers
+  stlb_bound_walkers iommu_read_order_deep
 PROOFS_CI := $(filter-out $(PROOFS_EXTRA),$(PROOFS))
 
 LINT_TARGETS := $(addprefix lint-,$(BUILDS))
