@@ -105,16 +105,16 @@ make lint elab test coverage formal mutants
 |---|---|
 | `lint` | Verilator `-Wall` and slang on each build, waivers in `rtl/bg_lint.vlt` |
 | `elab` | Yosys (read_slang) on each build: no latch outside the clock gate, no loop, no undriven or multiply driven net |
-| `test` | pytest over `dv/`: unit testbenches of the shared TLB and the walker, the reference model's own tests, every top-level test on both builds, and the QEMU and Spike cross-checks (`JOBS` sets the pytest-xdist workers) |
+| `test` | pytest over `dv/`: unit testbenches of the shared TLB and the walker, the reference model's own tests, every top-level test on both builds, the QEMU and Spike cross-checks, and the IOMMU's unit and top-level tests (`JOBS` sets the pytest-xdist workers) |
 | `coverage` | every top-level and unit test again in coverage builds, plus ten seeds each of `RandomTrafficTest` and `FenceRandomTest` on both builds; line, branch and cover-point report |
 | `formal` | the SymbiYosys jobs in `dv/formal` but those of `formal-extra`, one target `formal-<job>` each |
-| `formal-extra` | `progress`, `progress_two_walkers`, `progress_repeat`, `progress_reach`, `stlb_walkers` and `stlb_bound_walkers` (outside CI) |
-| `mutants` | the rows of `dv/mutants/mutants.csv` caught by a unit testbench, each applied to a copy and run against its test, and the eqy proof of row 19 |
+| `formal-extra` | `progress`, `progress_two_walkers`, `progress_repeat`, `progress_reach`, `stlb_walkers`, `stlb_bound_walkers` and `iommu_read_order_deep` (outside CI) |
+| `mutants` | the rows of `dv/mutants/mutants.csv` caught by a unit testbench, each applied to a copy and run against its test, and the eqy proof of row 19, then the IOMMU's rows of `dv/mutants/iommu_mutants.csv` |
 | `mutants-top` | the rows caught by a top-level test, and the equivalence proofs of rows 33 (eqy) and 34 (sby), outside CI |
 | `qemu` | the QEMU and Spike cross-checks alone |
 | `soak` | `RandomTrafficTest` and `FenceRandomTest` on the further seeds of `dv/tests/cases/soak.json`, both builds (outside CI) |
 | `model` | the Murphi models with rumur (outside CI) |
-| `synth` | OpenROAD flow synthesis and slow-corner timing of each build, with `scripts/flow_report.py` (needs `FLOW_HOME`) |
+| `synth` | OpenROAD flow synthesis and slow-corner timing of each build and of the IOMMU, with `scripts/flow_report.py` (needs `FLOW_HOME`) |
 | `pnr` | the whole OpenROAD flow on each build at its full sizes, with timing at both corners and the flow report (needs `FLOW_HOME`, outside CI); `LAYOUT_REDUCED=1` lays the large build out at reduced sizes instead |
 | `gates` | the synthesized netlist of each build from X in Icarus with `qreq_n` high and low at reset release, and `LatencyTest` on it in Verilator (needs `make synth` first, outside CI, `GATES_CHECK=reset` or `test` runs one of the two) |
 | `gates-routed` | the same two checks on the routed netlist of each build (needs `make pnr` first, outside CI) |
@@ -200,8 +200,8 @@ the memory returns each R beat 20 cycles after the AR transfer.
 | mutants caught by a unit testbench or eqy (14 rows) | each killed, proved equivalent or waived, at most 2 waived in the table | 12 killed, 1 proved equivalent (row 19), 1 waived (row 35, one of the table's two waivers) | | `mutants` |
 | mutants caught by a top-level test (16 rows) | as above | 13 killed (rows 1, 2, 5, 13, 14, 21, 22, 23, 27, 29, 30, 31, 36), 2 proved equivalent (row 33 by eqy, row 34 by sby), 1 waived (row 24, the table's other waiver) | | `mutants-top` |
 | mutant table: one-line RTL faults | 30, half in control logic | 30 rows, 15 control and 15 data | | `mutants`, `mutants-top` (`dv/mutants/mutants.csv`) |
-| message model (`bg_fence_msg`) | no error, under 5 min | 1,377,288 states, no error, 49 s | | `model` |
-| pipeline model (`bg_stlb_pipe`) | no error, under 5 min | 332,352 states, no error, 182 s (beside a CI run) | | `model` |
+| message model (`bg_fence_msg`) | no error, under 5 min | 1,377,288 states, no error, 41 s | | `model` |
+| pipeline model (`bg_stlb_pipe`) | no error, under 5 min | 332,352 states, no error, 160 s (beside other jobs) | | `model` |
 | QEMU cross-check | no disagreement | 6,157 accesses, none | | `test` (`dv/qemu`) |
 | Spike cross-check | no disagreement | 7,645 accesses (1,008 on 64 KiB pages and 1,272 on reserved N encodings), none | | `qemu` (`dv/qemu`, 20 passed in 57 s on one core) |
 | further seeds of `RandomTrafficTest` (1001 to 1510) and `FenceRandomTest` (2001 to 2150), each item from its own Verilator seed | no failure | 660 of 660 pass | 660 of 660 pass | `soak` (1,320 items in 35 min on 8 cores) |
@@ -307,7 +307,40 @@ and the tests in [IOMMU verification](doc/iommu_verification.rst).
 | `test-iommu` | the IOMMU's unit and top-level tests alone (`make test` runs them too) |
 | `synth-iommu` | OpenROAD flow synthesis and slow-corner timing of the IOMMU (part of `synth`) |
 
-IOMMU_RESULTS
+### IOMMU results
+
+Figures from `make test` (random initial state, checkers bound), `make formal`, `make mutants`,
+`make model` and `make synth`, on the RTL of this commit. Latencies are in cycles from the
+upstream AR or AW handshake to the first cycle with the downstream AxVALID high, with a PTE
+memory that answers 20 cycles after each AR transfer.
+
+| figure | target | measured | make target |
+|---|---|---|---|
+| downstream AxVALID on a micro-TLB hit, each channel, with and without AxREADY low | 1 | 1 | `test` (IOMMU `LatencyTest`) |
+| downstream AxVALID on a shared-TLB hit, each channel | 3 | 3 | `test` (IOMMU `LatencyTest`) |
+| three-level walk, each channel | 70 | 66 | `test` (IOMMU `LatencyTest`) |
+| addresses per cycle per channel while hitting | 1 | 1 | `test` (IOMMU `LatencyTest`) |
+| cycles added by R, W and B | 1 each at most | 1, 1, 1 | `test` (IOMMU `LatencyTest`) |
+| first walk of each device when the display and both camera channels, or all four channels, miss in one cycle | 70 | 66 to 68 | `test` (`MissTogetherTest`) |
+| second walk of a device whose two channels missed in one cycle | about 135 (checked as 140 at most) | 134 to 136 | `test` (`MissTogetherTest`) |
+| command on an idle block, from the CMD write to completion: global, PSCID, vaddr, both | the TLB block's fence targets from the cycle after the write, plus one cycle (6, 14, 22, 22) | 5, 14, 7, 7 | `test` (`CommandFormsTest`) |
+| command under streaming DMA from both devices, longest: global, PSCID, vaddr, both | the fence target after the walks in flight, plus the drain of older transactions | 21, 27, 25, 28 (10 cycles or more inside the test's bound every time) | `test` (`CommandFormsTest`) |
+| reads taken in the acceptance cycle and up to the core's done, then the page remapped | stale before the boundary, none after completion | stale up to offset 0, fresh from offset 1, drain at most 48 cycles | `test` (`CommandDrainTest`) |
+| accesses to an unmapped or remapped page's old frame after a command completes | 0 | 0 in 29 checks over 32 rounds (4 KiB, global and 2 MiB pages) | `test` (`RemapTest`) |
+| channel ordering model's counterexamples as directed tests | pass | 5 of 5 pass | `test` (`OrderingCounterexampleTest`) |
+| fault causes 256, 260, 1, 5, 7, 12, 13, 15 and their records | the model's | all as predicted, queue keeps the first 8 of 12 with overflow set | `test` (`FaultTest`) |
+| Q-Channel request with a read open, W owed, a walk in flight or a command running; idle | deny; accept | deny in each, accept when idle, 3 fresh PTE reads after wake, registers and records kept | `test` (`QChannelTest`) |
+| resets under traffic with walks, downstream transactions and a command open | no failure, every handshake low in reset | 12 resets, pass | `test` (`ResetTest`) |
+| random traffic with page-table changes and commands, seeds 301 to 303 | the model agrees | 2,880 transactions, 189 error responses, 56 commands, pass | `test` (`RandomTest`) |
+| streaming, 16 KiB read and 8 KiB written under backpressure on every channel | none | 2,986 cycles | `test` (`StreamingTest`) |
+| channel ordering model (`bg_iommu_channel`) | no error, under 5 min | 104,943 states, no error, 57 s | `model` |
+| IOMMU formal jobs in CI, each with its depth | every job PASS | unbounded: `iommu_read_order` and `iommu_write_order` (PDR, per-ID order, error hand-off, drain: no older or stale translation issued or open after completion, no response twice), `iommu_regs` and `iommu_slice` (k-induction); bounded: `iommu_write_routing` (10 cycles), `iommu_resp` and `iommu_wdata` (20 cycles); covers: `iommu_read_order_cover`, `iommu_write_order_cover` (8 steps), `iommu_resp_cover`, `iommu_wdata_cover` | `formal` |
+| IOMMU formal job outside CI | PASS | `iommu_read_order_deep` (PDR, unbounded, four open transactions, 198 to 315 s) | `formal-extra` |
+| IOMMU mutants (30 rows, 15 control, 15 data) | each killed, proved equivalent or waived, at most 2 waived | 28 killed by the unit tests, 2 waived (rows 20 and 28, unread reset values) | `mutants` (`dv/mutants/iommu_mutants.csv`) |
+| cells and area after synthesis | none | 65,637 cells, 9,409.7 um2 | `synth` (`synth-iommu`) |
+| worst setup slack after synthesis, slow corner, 3.0 ns | 0 or more | +866.7 ps (from `pte_axi_rdata` through a walker's leaf into a micro-TLB entry), so no path needed pipelining | `synth` (`synth-iommu`) |
+| ports with minimum and maximum delays after synthesis | all | 1,496 of 1,496 | `synth` (`synth-iommu`) |
+| lint and elaboration of the IOMMU with its checkers | no warning, latch, loop, undriven or multiply driven net | pass | `lint`, `elab` |
 
 ## Known issues
 
@@ -331,3 +364,11 @@ limit of a measurement, with its reason. No test of the suite fails at this comm
 | coverage counters | Verilator 5.052 generates no counter for the case arms of `vpn_mask` in `bg_pkg` and `vpn_part` in `bg_ptw`, so seven lines read zero in every run and count as missed. Toggle, expression and FSM coverage are not measured. |
 | gate-level scope | `make gates` runs the synthesized netlists with zero delay and no SDF. The walk and lookup counters need internal nets, so they are off in gate-level runs. |
 | CI time over the aim | The requirements aim CI at half an hour. The last `.ci/run` of this code took 38 minutes on eight cores, so it misses the aim by 8 minutes. Formal is the longest stage (15 minutes), and `stlb_bound` ends last in it. The mutant stage fell from 35 minutes on two cores to 4.5 minutes on eight since the eqy proof of row 19 runs on the AXI read port alone. |
+| TLB block's layout on this RTL | `make pnr` and `make gates-routed` ran on the release 1.0 RTL and were not rerun after the miss tracker's `WALKER_PER_HART` parameter and the SRAM wrapper's flop branch were added. `make synth` on this RTL gives 34,718 and 57,307 cells against 34,315 and 57,445 at release, and setup slack of +891.5 and +747.8 ps against +897.9 and +785.3 ps. The elaborated netlists agree with the release's once names and source attributes are ignored, so the difference is attributed to the technology mapping following names and order. No equivalence check of the synthesized netlists was run. |
+| IOMMU coverage, layout and gate level | `make coverage` measures the TLB block only, so the IOMMU's line, branch and cover-point coverage is not measured. The IOMMU was synthesized and timed (`make synth`) but not laid out, and its netlist was not simulated. |
+| IOMMU proof sizes | The IOMMU channel proofs run at ID width 1, burst lengths 0 and 1 and at most three open transactions (four in `iommu_read_order_deep`), with 2 page-number bits and 2 data bits free, against 16 open transactions in the design. They prove at most one response per transaction, not that every transaction is answered. W routing (`iommu_write_routing`) is bounded at 10 cycles, the W router and response unit jobs at 20 cycles. A read progress proof did not finish (frame 39 after 34 minutes) and was not kept. |
+| IOMMU unit testbenches | The unit testbenches of the address channel, the W router, the response unit and the register file check against models that their designers wrote from the same rules as the RTL, so those models are not independent. The reference model and the top-level tests in `dv/iommu` were written from the documents alone. |
+| IOMMU mutants | Every one of the IOMMU's 30 rows is caught by a unit testbench. Rows 20 and 28 are waived (reset values that are never read), which uses both waivers of that table. No IOMMU row is run against a top-level test. |
+| IOMMU command timing in tests | The DMA tests see a command's completion at the STATUS read that finds CMD_BUSY clear, a few cycles late, and `CommandFormsTest` bounds the drain by the run of PTE port activity, which includes newer transactions (its slack is never below 10 cycles). The drain rule is checked exactly by the channel proofs and the order checkers, not by these tests. |
+| IOMMU checkers | The TLB block's bound, cover and activity checkers bind to `bg_tlb_top`, so they do not run in the IOMMU. Its core units keep their own per-unit checkers there. The tied walker mode is proved at unit level (`miss_tracker_tied`), but the response-bound proofs of the miss tracker were not run in that mode. |
+| IOMMU stimulus limits | Only `ID_WIDTH` 4 is simulated. The random test changes leaf PTEs only, because the model reads every PTE of a walk from one page-table image. Records dropped by a full fault queue in the random test are not checked. The order of records from different channels in one cycle is printed, not checked, and "about 135" cycles for a device's second walk is checked as at most 140. |
