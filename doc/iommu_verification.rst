@@ -133,6 +133,103 @@ prints its figures as ``METRIC`` lines.
        followed by a command of a random form, mode changes, responses reordered and read
        beats interleaved downstream, on fixed seeds
 
+Commands, Q-Channel and reset are tested in ``dv/iommu/command_tests.py``,
+``dv/iommu/iommu_qchannel_tests.py`` and ``dv/iommu/iommu_reset_tests.py``, run by
+``dv/iommu/test_iommu_control.py`` with their settings in ``dv/tests/cases/iommu_control.json``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Covers
+   * - ``CommandFormsTest``
+     - every command form on an idle block and under streaming DMA from both devices, with
+       the completion time from the CMD write against the TLB block's fence targets plus the
+       drain of older transactions
+   * - ``CommandDrainTest``
+     - reads taken from four cycles before to 22 cycles after the command's write with the
+       downstream ARREADY low, and a command while the output queue holds two translations
+       under backpressure (review rows I5 and I4)
+   * - ``CommandBusyTest``
+     - a CMD write while busy, CMD_ERROR and its clear, CMD_BUSY and CMD_DONE around the
+       completion cycle, operands rewritten while a command runs
+   * - ``RemapTest``
+     - after each completion the page is unmapped or remapped (4 KiB, global and 2 MiB pages),
+       and no access to the old frame follows at the downstream ports
+   * - ``OrderingCounterexampleTest``
+     - the five counterexamples of the channel model (see IOMMU channel ordering) as directed
+       cases
+   * - ``QChannelTest``
+     - requests with a read open, a W beat owed, a walk in flight and a command running
+       (deny), and idle (accept), wake with fresh PTE reads, registers and records kept
+   * - ``ResetTest``
+     - resets under traffic with walks, downstream transactions and a command open,
+       handshakes presented in the first reset cycle, and an access in the first cycle after
+       reset ends
+
+Checkers and proofs
+-------------------
+
+Every top-level simulation binds these checkers (``rtl/bg_iommu_check.f``) besides each
+unit's own:
+
+- ``bg_axi_checker`` on all five AXI interfaces: handshake outputs low in reset, valid and
+  payload stable until ready, W count against AWLEN with W allowed ahead of AW, B only after
+  the last W of an open write, R only for an open read of its ID with RLAST on its last beat,
+  and on the PTE port one read per ID with the fixed read fields,
+- ``bg_apb_checker`` on the register port,
+- ``bg_iommu_port_checker`` per channel: each downstream AxVALID matches the oldest pending
+  upstream transaction of its ID with every pass-through field, responses are passed up in
+  downstream arrival order, error responses follow every earlier response of the channel and
+  nothing later issues before them, and no error beat falls inside a passed-through burst,
+- ``bg_iommu_port_q_checker`` for the Q-Channel handshake at the ports,
+- ``bg_iommu_order_checker`` and ``bg_iommu_write_order_checker``, the concurrent twins of the
+  channel proofs below.
+
+The channel proofs put one read channel (``bg_iommu_addr`` and the R path of
+``bg_iommu_resp``) or one write channel (with ``bg_iommu_wdata`` and the B path) between
+free neighbours: a core port that answers in order with any delay, address or fault and may
+return a stale translation up to cycle D, an upstream master with IDs 0 and 1 and lengths 0
+and 1, a downstream subordinate that answers per ID in order, and a command that starts the
+drain in any cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Checks
+     - Engine, depth
+   * - ``iommu_read_order``
+     - per-ID order, error hand-off after every issued transaction, error beats between
+       bursts, no new translation presented or handed off during the hold, no older or stale
+       translation open after completion, no response without an open transaction (three
+       open)
+     - abc pdr, unbounded
+   * - ``iommu_read_order_deep``
+     - the same with four open (outside CI)
+     - abc pdr, unbounded
+   * - ``iommu_write_order``
+     - the same for a write channel
+     - abc pdr, unbounded
+   * - ``iommu_write_routing``
+     - W beats only after their AW's outcome, forwarded in order with WLAST, and the error B
+       after the dropped beats, with the proved checks assumed
+     - smtbmc, 10 cycles
+   * - ``iommu_wdata``, ``iommu_resp``, ``iommu_slice``, ``iommu_regs``
+     - each unit's own checker against a free environment
+     - bounded 20 cycles, bounded 20 cycles, k-induction, k-induction
+   * - ``*_cover``
+     - stale take in cycle D, a held translation issued after the drain, per-ID reordering,
+       a multi-beat error burst, and the units' own covers
+     - smtbmc, 8 steps
+
+Planted faults in scratch copies (an error handed off early, the hold released one
+transaction early, a new entry issued from the queue or straight from the core during the
+hold, a take in cycle D left out of the old count, an error B before the dropped beats,
+dropped beats forwarded) each failed a channel proof. Removing the response unit's own
+wait for the end of a downstream burst did not, because the address channel never hands
+an error off while a read of its channel is issued.
+
 Targets
 -------
 
