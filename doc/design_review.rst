@@ -291,7 +291,7 @@ plan and were fixed in it before any IOMMU RTL was written. IOMMU top-level test
      - Only translations taken after the boundary are held back. Older ones, queued or
        presented, issue as usual, and a presented AxVALID is never lowered.
      - ``CommandDrainTest``, the channel model's planted fault (deadlock),
-       ``iommu_channel`` proofs
+       ``iommu_read_order`` and ``iommu_write_order`` proofs
    * - I5
      - A response taken in the acceptance cycle of an address command still carries the
        stale translation. Counted as newer, it waits in the output queue while the command
@@ -300,7 +300,7 @@ plan and were fixed in it before any IOMMU RTL was written. IOMMU top-level test
      - Every translation taken up to and including the cycle of the core's done counts as
        older than the command, and completion waits for all of them.
      - ``CommandDrainTest`` (take in the acceptance cycle and in every cycle up to done),
-       the channel model's planted fault, ``iommu_channel`` proofs
+       the channel model's planted fault, ``iommu_read_order`` and ``iommu_write_order`` proofs
    * - I6
      - The core's interface said that fetch ports carry only execute, but the IOMMU sends
        reads on ports 0 and 2.
