@@ -88,8 +88,7 @@ marks every newly taken translation as new and holds it in its output queue whil
 of older transactions is not zero. Older entries, queued or already presented, issue as
 usual, and every completion decrements the count because nothing newer has been issued. The
 command completes in the first cycle in which every channel's count is zero. The ordering of
-one channel under this rule was model-checked before the RTL was written (see IOMMU channel
-ordering).
+one channel under this rule is model-checked in Murphi (see IOMMU channel ordering).
 
 W routing and responses
 -----------------------

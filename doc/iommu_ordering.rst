@@ -9,9 +9,12 @@ a two-entry in-order queue per port. The rules below keep every transaction in
 its place on the channel, errors included, and make an invalidation command
 wait for the DMA that may still use a translation from before it.
 
-We checked these rules in a Murphi model of one channel before the RTL of the
-front end and the response unit was written. The rules below are the ones the
-model was run with.
+We fixed these rules first and then wrote a Murphi model of one channel and
+the RTL of the front end and the response unit from them side by side. The
+first model run ended a few minutes after the front end's first RTL was
+committed, so the model did not run ahead of that RTL as planned. It found no
+counterexample to the rules, and the RTL was not changed because of it. The
+rules below are the ones the model was run with.
 
 Acceptance and take
 -------------------
