@@ -372,3 +372,5 @@ limit of a measurement, with its reason. No test of the suite fails at this comm
 | IOMMU command timing in tests | The DMA tests see a command's completion at the STATUS read that finds CMD_BUSY clear, a few cycles late, and `CommandFormsTest` bounds the drain by the run of PTE port activity, which includes newer transactions (its slack is never below 10 cycles). The drain rule is checked exactly by the channel proofs and the order checkers, not by these tests. |
 | IOMMU checkers | The TLB block's bound, cover and activity checkers bind to `bg_tlb_top`, so they do not run in the IOMMU. Its core units keep their own per-unit checkers there. The tied walker mode is proved at unit level (`miss_tracker_tied`), but the response-bound proofs of the miss tracker were not run in that mode. |
 | IOMMU stimulus limits | Only `ID_WIDTH` 4 is simulated. The random test changes leaf PTEs only, because the model reads every PTE of a walk from one page-table image. Records dropped by a full fault queue in the random test are not checked. The order of records from different channels in one cycle is printed, not checked, and "about 135" cycles for a device's second walk is checked as at most 140. |
+| IOMMU ordering model timing | The requirements ask for the channel ordering to be model-checked before its RTL is written. The rules were fixed first, and the model and the front end's RTL were written from them side by side. The first model run ended a few minutes after the front end's first RTL commit. It found no counterexample to the rules, and the RTL was not changed because of it. |
+| IOMMU upstream masters | The upstream DMA masters are built on cocotbext-axi's AXI channel sources and sinks rather than its `AxiMaster`, because `AxiMaster` splits every burst at a 4 KiB boundary (a crossing burst is the stimulus of cause 260) and cannot hold W back from its AW. Downstream, cocotbext-axi's `AxiRam` answers. |
