@@ -220,7 +220,7 @@ the memory returns each R beat 20 cycles after the AR transfer.
 | layout: core utilization and die | none | 41.5 %, 118.00 x 118.00 um | 41.6 %, 161.75 x 161.75 um | `pnr` |
 | routed netlist from X in Icarus, reset ending with `qreq_n` high and low | known, and the Q-Channel states of the interface | pass, both | pass, both | `gates-routed` |
 | routed netlist under `LatencyTest` | pass | pass, same figures as RTL | pass, same figures as RTL | `gates-routed` |
-| `.ci/run` on a clean clone of this code, eight cores, empty HOME (a `make model` run shared the machine for its first 5 minutes) | half an hour (aim) | 243 passed, 0 failed, 2,263 s (38 min): lint, elab and test 9 min, coverage 9 min, formal 15 min, mutants 4.5 min | | `.ci/run` (`make lint elab test coverage formal mutants`) |
+| `.ci/run` on a clean clone of this code's last code commit, eight cores, empty HOME, the Debian packages installed by the run itself | half an hour (aim) | 281 passed, 0 failed, 2,461 s (41 min): setup, lint, elab and test 8.7 min (272 test items in 7.3 min), coverage 7.5 min, formal 15.5 min, mutants 9.4 min (TLB block 3.7, IOMMU 5.7) | | `.ci/run` (`make lint elab test coverage formal mutants`) |
 | lint waivers, coverage exclusions and timing exceptions, each with its reason | every one | 4 waivers in `rtl/bg_lint.vlt` (one for the IOMMU's tied miss tracker), 2 exclusions in `dv/coverage/exclusions.csv` (small build), 1 false path (`qreq_n`, synchronized) in `syn/constraints.sdc`, each with its reason | | `lint`, `coverage`, `pnr` |
 | corner cases of the requirements, each driven by a named test (see Verification, Top-level tests) | pass | pass | pass | `test` |
 | lint (Verilator `-Wall`, slang) and elaboration checks, each build | no warning, latch, loop, undriven or multiply driven net | pass | pass | `lint`, `elab` (in `.ci/run`) |
@@ -363,7 +363,7 @@ limit of a measurement, with its reason. No test of the suite fails at this comm
 | Murphi models | The models leave out global entries, the walk cache, Svnapot, the superpage flags and PTE changes, the message model has one port per hart and one walker, and the join of a waiting request to a new walk is not reached in the pipeline model (see Ordering and replay, What the models leave out). |
 | coverage counters | Verilator 5.052 generates no counter for the case arms of `vpn_mask` in `bg_pkg` and `vpn_part` in `bg_ptw`, so seven lines read zero in every run and count as missed. Toggle, expression and FSM coverage are not measured. |
 | gate-level scope | `make gates` runs the synthesized netlists with zero delay and no SDF. The walk and lookup counters need internal nets, so they are off in gate-level runs. |
-| CI time over the aim | The requirements aim CI at half an hour. The last `.ci/run` of this code took 38 minutes on eight cores, so it misses the aim by 8 minutes. Formal is the longest stage (15 minutes), and `stlb_bound` ends last in it. The mutant stage fell from 35 minutes on two cores to 4.5 minutes on eight since the eqy proof of row 19 runs on the AXI read port alone. |
+| CI time over the aim | The requirements aim CI at half an hour. The last `.ci/run` took 41 minutes on eight cores, so it misses the aim by 11 minutes. Formal is the longest stage (15.5 minutes), and `stlb_bound` ends last in it. The IOMMU adds its lint and elaboration (seconds), its 34 test items inside the test stage, its formal jobs, which all end before `stlb_bound`, and its 28 mutant rows (5.7 minutes), so it adds well under the ten minutes allowed. The run before the IOMMU took 38 minutes. |
 | TLB block's layout on this RTL | `make pnr` and `make gates-routed` ran on the release 1.0 RTL and were not rerun after the miss tracker's `WALKER_PER_HART` parameter and the SRAM wrapper's flop branch were added. `make synth` on this RTL gives 34,718 and 57,307 cells against 34,315 and 57,445 at release, and setup slack of +891.5 and +747.8 ps against +897.9 and +785.3 ps. The elaborated netlists agree with the release's once names and source attributes are ignored, so the difference is attributed to the technology mapping following names and order. No equivalence check of the synthesized netlists was run. |
 | IOMMU coverage, layout and gate level | `make coverage` measures the TLB block only, so the IOMMU's line, branch and cover-point coverage is not measured. The IOMMU was synthesized and timed (`make synth`) but not laid out, and its netlist was not simulated. |
 | IOMMU proof sizes | The IOMMU channel proofs run at ID width 1, burst lengths 0 and 1 and at most three open transactions (four in `iommu_read_order_deep`), with 2 page-number bits and 2 data bits free, against 16 open transactions in the design. They prove at most one response per transaction, not that every transaction is answered. W routing (`iommu_write_routing`) is bounded at 10 cycles, the W router and response unit jobs at 20 cycles. A read progress proof did not finish (frame 39 after 34 minutes) and was not kept. |
