@@ -25,7 +25,7 @@ PROOFS_CI := $(filter-out $(PROOFS_EXTRA),$(PROOFS))
 LINT_TARGETS := $(addprefix lint-,$(BUILDS))
 ELAB_TARGETS := $(addprefix elab-,$(BUILDS))
 SYNTH_TARGETS := $(addprefix synth-,$(BUILDS) iommu)
-PNR_TARGETS := $(addprefix pnr-,$(BUILDS))
+PNR_TARGETS := $(addprefix pnr-,$(BUILDS) iommu)
 GATES_TARGETS := $(addprefix gates-,$(BUILDS))
 MODEL_TARGETS := $(addprefix model-,$(MODELS))
 FORMAL_TARGETS := $(addprefix formal-,$(PROOFS))
@@ -139,6 +139,7 @@ ORFS = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/$*/config.mk
 # micro-TLBs and shared TLB, in a folder of its own.
 LAYOUT_REDUCED ?=
 LAYOUT_SIZES_small :=
+LAYOUT_SIZES_iommu :=
 LAYOUT_SIZES_large := $(if $(LAYOUT_REDUCED),BG_MACROS=fakeram_32x46 \
   VERILOG_TOP_PARAMS="UTLB_ENTRIES 4 STLB_SETS 32 STLB_WAYS 4 WC_ENTRIES 16 NUM_WALKERS 2")
 LAYOUT_HOME = $(CURDIR)/$(BUILD_DIR)/orfs/$*$(if $(LAYOUT_SIZES_$*),-reduced)-layout
