@@ -440,6 +440,7 @@ class IommuEnv(uvm_env):
         self.pte_reads: List[tuple] = []    # (cycle, ARID, address) of every PTE read
         self.pte_open = set()
         self.pte_field_errors = 0
+        self.apb_setup = 0
         self.seed = 0
 
     # SET-UP
@@ -699,6 +700,14 @@ class IommuEnv(uvm_env):
                                       f"with the {DEVICE_NAMES[device]} "
                                       f"{'busy' if busy else 'idle'}")
 
+    def fault_queue_write(self, cycle: int, address: int, value: int):
+        queue = self.scoreboard.fault_queue
+        if address == iommu.REG_FQ_POP:
+            queue.pop(cycle)
+        elif (address == iommu.REG_FQ_STATUS and value & iommu.FQ_OVERFLOW) or \
+                (address == iommu.REG_IRQ_STATUS and value & iommu.IRQ_FQ_OVERFLOW):
+            queue.clear_overflow(cycle)
+
     def check_pte_port(self, cycle: int):
         """Single-beat 8-byte reads with the TLB block's ARCACHE and ARPROT, ARID a walker
         index, one read outstanding per ID."""
@@ -727,11 +736,17 @@ class IommuEnv(uvm_env):
         dut = self.dut
 
         # Registers
+        if int(dut.psel.value) and not int(dut.penable.value):
+            self.apb_setup = cycle
         if int(dut.psel.value) and int(dut.penable.value) and int(dut.pready.value):
             address = int(dut.paddr.value)
             if int(dut.pwrite.value):
-                self.model.register_write(cycle, address, int(dut.pwdata.value))
-            elif address == iommu.REG_STATUS:
+                value = int(dut.pwdata.value)
+                self.model.register_write(cycle, address, value)
+                self.fault_queue_write(cycle, address, value)
+            else:
+                sb.fault_queue.read(self.apb_setup, address, int(dut.prdata.value))
+            if not int(dut.pwrite.value) and address == iommu.REG_STATUS:
                 status = int(dut.prdata.value)
                 if not status & iommu.STATUS_CMD_BUSY and self.model.command_idle(cycle):
                     self.scoreboard.command_done(cycle)

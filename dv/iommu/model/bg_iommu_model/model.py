@@ -343,6 +343,15 @@ class IommuModel:
         allowed = ", ".join(str(candidate) for candidate, _ in legal) or "nothing"
         return f"{txn.name()}: {outcome} seen in cycle {now}, model allows {allowed}"
 
+    def acceptance_cause(self, txn: Transaction) -> Optional[int]:
+        """Cause of a fault found by the acceptance checks, or None."""
+        settings = self.devices[txn.device].at(txn.accept)
+        if settings.mode in (MODE_OFF, MODE_RESERVED):
+            return CAUSE_DISALLOWED
+        if crosses_page(txn.addr, txn.len, txn.size, txn.burst):
+            return CAUSE_TYPE_DISALLOWED
+        return None
+
     def error_causes(self, txn: Transaction, now: int) -> Set[int]:
         return {outcome.value for outcome, _ in self.outcomes(txn, now) if outcome.error}
 

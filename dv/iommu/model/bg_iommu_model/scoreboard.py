@@ -2,6 +2,7 @@ from collections import deque
 from dataclasses import dataclass
 from typing import Callable, Dict, List, Optional, Tuple
 
+from .faultq import FaultQueueModel, PendingRecord
 from .model import (RESP_SLVERR, FaultRecord, IommuModel, Outcome, Transaction)
 
 CHANNEL_NAMES = {(0, False): "display AR", (0, True): "display AW",
@@ -13,6 +14,7 @@ class ExpectedRecord:
     txn: Transaction
     causes: set
     matched: bool = False
+    queued: bool = False    # handed to the fault queue model
 
 
 class DmaScoreboard:
@@ -33,6 +35,7 @@ class DmaScoreboard:
         self.error_limit = 200
         self.logged_errors = 30
         self.data_check: Optional[Callable] = None
+        self.fault_queue = FaultQueueModel()
         self.clear()
 
     def clear(self):
@@ -67,6 +70,7 @@ class DmaScoreboard:
     def reset(self, cycle: int):
         """Forget everything in flight; the block and every agent were reset."""
         self.model.reset(cycle)
+        self.fault_queue.reset(cycle)
         self.clear()
 
     # UPSTREAM ADDRESS
@@ -348,6 +352,58 @@ class DmaScoreboard:
             for old in skipped:
                 old.matched = True
             entry.matched = True
+
+    def exact_record_cycle(self, txn: Transaction) -> bool:
+        """True when the record of txn is certainly made in the cycle after acceptance.
+
+        A transaction that fails its acceptance checks passes the core as a passthrough,
+        which answers in the next cycle, and the response is taken at once when every earlier
+        transaction of the channel has completed, so the core port and the output queue are
+        empty. A command that runs around the acceptance could withdraw the response."""
+        if self.model.acceptance_cause(txn) is None:
+            return False
+        for earlier in self.txns[txn.channel][:txn.sequence]:
+            if earlier.completed is None or earlier.completed >= txn.accept:
+                return False
+        for command in self.model.commands:
+            if command.ignored or command.written > txn.accept + 1:
+                continue
+            if command.done is None or command.done >= txn.accept:
+                return False
+        return True
+
+    def record_window(self, txn: Transaction) -> Optional[Tuple[int, int]]:
+        """First and last cycle in which the record of an error transaction can be made.
+
+        The record is made when the translation leaves the core. That is no earlier than the
+        cycle after acceptance, and no later than the first beat of the error response. For a
+        translated AW it is also no later than the first W beat taken upstream, because
+        WREADY waits for the AW's translation."""
+        if self.exact_record_cycle(txn):
+            return txn.accept + 1, txn.accept + 1
+        if txn.error_start is None:
+            return None
+        last = txn.error_start
+        if txn.write and txn.w_beats and self.model.acceptance_cause(txn) is None:
+            last = min(last, txn.w_beats[0][3])
+        return txn.accept + 1, last
+
+    def check_fault_queue(self, cycle: int):
+        """Replay the fault queue up to `cycle` against every read of it. Every transaction
+        accepted by then must have been answered."""
+        fresh = [entry for entries in self.expected_records.values() for entry in entries
+                 if not entry.queued]
+        for entry in sorted(fresh, key=lambda entry: entry.txn.sequence):
+            window = self.record_window(entry.txn)
+            if window is None:
+                self.error(f"{entry.txn.name()}: record window unknown at cycle {cycle}, "
+                           f"the error response was not seen")
+                continue
+            self.fault_queue.add(PendingRecord(entry.txn, frozenset(entry.causes), *window))
+            entry.queued = True
+            entry.matched = True
+        for problem in self.fault_queue.check(cycle):
+            self.error(problem)
 
     def unread_records(self) -> List[ExpectedRecord]:
         return [entry for entries in self.expected_records.values() for entry in entries
