@@ -13,6 +13,7 @@ from bg_iommu_model import model as iommu
 from bg_iommu_model.model import (BURST_FIXED, BURST_INCR, BURST_WRAP, CAUSE_DISALLOWED,
                                   CAUSE_TYPE_DISALLOWED, MODE_BARE, MODE_OFF, MODE_RESERVED,
                                   MODE_SV39)
+from bg_iommu_model.faultq import CHANNEL_ORDER
 from bg_iommu_model.tables import SUPER_RW, USER_RW, USER_RX
 from bg_iommu_tb import IommuEnv, burst_addresses, metric
 from bg_model import sv39
@@ -532,6 +533,116 @@ class FaultTest(DeviceSetup):
         if overflow:
             self.error(f"{where}: overflow set with {len(records)} records")
 
+    async def faults_together(self, case: str, channels: Dict[tuple, dict],
+                              stagger: Dict[tuple, int] = None):
+        """Send one faulting transaction on each listed channel, all in one cycle or
+        staggered by the given cycles, and check the queue's record order. Each channel
+        must be idle and no command may run, so every record is made in the cycle after
+        its acceptance."""
+        env = self.env
+        stagger = stagger or {}
+        bursts = {}
+        for delay in sorted(set(stagger.get(channel, 0) for channel in channels)):
+            for channel, options in channels.items():
+                if stagger.get(channel, 0) == delay:
+                    bursts[channel] = issue(env, channel[0], channel[1], **options)
+            await env.wait_cycles(1)
+        await env.wait_idle(500)
+        sb = env.scoreboard
+        txns = [burst.txn for burst in bursts.values()]
+        if any(txn is None for txn in txns):
+            self.error(f"{case}: a burst was never accepted")
+            return
+        exact = [txn for txn in txns if sb.exact_record_cycle(txn)]
+        if len(exact) != len(txns):
+            self.error(f"{case}: {len(txns) - len(exact)} records not certainly made in the "
+                       f"cycle after acceptance, so the order cannot be checked")
+        order = sorted(txns, key=lambda txn: (txn.accept, CHANNEL_ORDER.index(txn.channel)))
+        expected = [env.model.record(txn, env.model.acceptance_cause(txn)) for txn in order]
+        records, overflow = await self.check_fault_queue_empty(case)
+        metric(f"fault_{case}_accept_cycles",
+               ",".join(str(txn.accept - min(t.accept for t in txns)) for txn in txns))
+        metric(f"fault_{case}_record_order",
+               ",".join(f"{record.device}{'w' if record.write else 'r'}" for record in records))
+        if records != expected:
+            self.error(f"{case}: records {[str(r) for r in records]}, expected "
+                       f"{[str(r) for r in expected]} from acceptance cycles "
+                       f"{[txn.accept for txn in order]}")
+        if overflow:
+            self.error(f"{case}: overflow set with {len(records)} records")
+
+    async def one_cycle_records(self):
+        env = self.env
+        off = {"vaddr": 0x5000}
+        crossing = {"vaddr": 0x7000 + FRAME - 64, "length": 15}
+        all_four = list(CHANNEL_LABELS)
+        await env.program_device(DISPLAY, MODE_OFF)
+        await env.program_device(CAMERA, MODE_OFF)
+        await self.faults_together("one_cycle_off",
+                                   {channel: dict(off, ident=index + 1)
+                                    for index, channel in enumerate(all_four)})
+        await env.program_device(DISPLAY, MODE_SV39, self.contexts[DISPLAY])
+        await env.program_device(CAMERA, MODE_BARE)
+        await self.faults_together("one_cycle_crossing",
+                                   {channel: dict(crossing, ident=index + 5)
+                                    for index, channel in enumerate(reversed(all_four))})
+        await env.program_device(DISPLAY, MODE_OFF)
+        await self.faults_together("one_cycle_mixed",
+                                   {(CAMERA, True): dict(crossing, ident=9),
+                                    (DISPLAY, True): dict(off, ident=10),
+                                    (CAMERA, False): dict(crossing, ident=11),
+                                    (DISPLAY, False): dict(off, ident=12)})
+        await self.faults_together("one_cycle_pair",
+                                   {(CAMERA, False): dict(crossing, ident=13),
+                                    (DISPLAY, True): dict(off, ident=14)})
+        await self.faults_together("staggered",
+                                   {channel: dict(off if channel[0] == DISPLAY else crossing,
+                                                  ident=15)
+                                    for channel in all_four},
+                                   stagger={(CAMERA, True): 0, (DISPLAY, False): 1,
+                                            (CAMERA, False): 1, (DISPLAY, True): 2})
+
+        # Six records queued, then four made in one cycle: the first two in channel order
+        # fill the queue and the camera's two are dropped.
+        await env.program_device(CAMERA, MODE_OFF)
+        for index in range(6):
+            await env.wait_for(issue(env, DISPLAY, False, 0x5000 + 8 * index, ident=index))
+        bursts = [issue(env, channel[0], channel[1], 0x6000, ident=7) for channel in all_four]
+        await env.wait_idle(500)
+        txns = [burst.txn for burst in bursts]
+        sb = env.scoreboard
+        if any(txn is None for txn in txns) or len({txn.accept for txn in txns}) != 1 or \
+                not all(sb.exact_record_cycle(txn) for txn in txns):
+            self.error("full queue: the four faults were not certainly recorded in one cycle")
+        key_made = [entry for entry in sb.unread_records()]
+        expected = [env.model.record(entry.txn, min(entry.causes)) for entry in key_made
+                    if entry.txn not in txns] + \
+            [env.model.record(txn, CAUSE_DISALLOWED) for txn in txns if not txn.device]
+        records, overflow = await env.read_fault_queue(check=False)
+        for entry in key_made:
+            entry.matched = True
+        metric("fault_one_cycle_full_record_order",
+               ",".join(f"{record.device}{'w' if record.write else 'r'}" for record in records))
+        metric("fault_one_cycle_full_overflow", int(overflow))
+        if records != expected or not overflow:
+            self.error(f"full queue: records {[str(r) for r in records]} with overflow "
+                       f"{int(overflow)}, expected {[str(r) for r in expected]} with overflow")
+        await env.write_register(iommu.REG_FQ_STATUS, iommu.FQ_OVERFLOW)
+
+    async def walk_fault_order(self):
+        """Four walks that fault, started in one cycle. The walks' lengths are not fixed to
+        the cycle, so the record order is a figure."""
+        env = self.env
+        await env.program_device(DISPLAY, MODE_SV39, self.contexts[DISPLAY])
+        await env.program_device(CAMERA, MODE_SV39, self.contexts[CAMERA])
+        regions = {channel: self.layout.region() for channel in CHANNEL_LABELS}
+        for channel, region in regions.items():
+            issue(env, channel[0], channel[1], region, ident=3)
+        await env.wait_idle(2000)
+        records, _ = await self.check_fault_queue_empty("walks_one_cycle")
+        metric("fault_walks_one_cycle_record_order",
+               ",".join(f"{record.device}{'w' if record.write else 'r'}" for record in records))
+
     async def body(self):
         settings = self.settings
         env = self.env
@@ -562,21 +673,9 @@ class FaultTest(DeviceSetup):
         if info:
             self.error(f"FQ_HEAD_INFO {info:#x} with the queue empty")
 
-        # Four channels faulting in one cycle. Their records enter in channel order only if
-        # they are made in one cycle, which the block does not promise, so the order is a
-        # figure and not a check.
-        await env.program_device(DISPLAY, MODE_OFF)
-        for device in (DISPLAY, CAMERA):
-            env.masters[device].read(0x5000, 0, ident=1)
-            env.masters[device].write(0x6000, [4], ident=2)
-        await env.wait_idle(500)
-        accepts = {txn.accept for txn in env.scoreboard.all_txns[-4:]}
-        records, _ = await self.check_fault_queue_empty("one_cycle")
-        metric("fault_one_cycle_accepts", len(accepts))
-        metric("fault_one_cycle_record_order",
-               ",".join(f"{record.device}{'w' if record.write else 'r'}" for record in records))
-        if len(records) != 4:
-            self.error(f"four faults in one cycle left {len(records)} records")
+        # Records made in one cycle, from faults found at acceptance
+        await self.one_cycle_records()
+        await self.walk_fault_order()
         await env.program_device(DISPLAY, MODE_SV39, self.contexts[DISPLAY])
         await env.program_device(CAMERA, MODE_SV39, self.contexts[CAMERA])
 
@@ -738,6 +837,13 @@ class FaultTest(DeviceSetup):
         burst = issue(env, DISPLAY, True, unmapped, 0, ident=9)
         await env.wait_for(burst)
         await self.expect_records("after_overflow", [15])
+
+        # Every read of the queue in this test against the replayed queue
+        await env.wait_cycles(2)
+        sb = env.scoreboard
+        sb.check_fault_queue(env.cycle)
+        for name in ("exact_windows", "bounded_windows", "exact_reads", "bounded_reads"):
+            metric(f"fault_queue_{name}", sb.fault_queue.stats[name])
 
 
 # CONTEXT CHANGES
@@ -927,8 +1033,9 @@ DATA_LANES = 8
 class RandomTest(DeviceSetup):
     """Random bursts of every kind from both devices over 4 KiB (some global), 64 KiB, 2 MiB
     and 1 GiB pages, with leaf PTE changes each followed by a command of a random form (a
-    PSCID-only command leaves a global page's old translation legal), and mode changes, on
-    fixed seeds."""
+    PSCID-only command leaves a global page's old translation legal), pointer PTE changes
+    each followed by a PSCID-only or global command, mode changes, and the fault queue read
+    at random times, on fixed seeds."""
 
     async def body(self):
         for seed in seeds_to_run(self.settings):
@@ -940,6 +1047,7 @@ class RandomTest(DeviceSetup):
         layout = self.layout
         pscid = self.pscids[device]
         region = layout.region()
+        self.regions[device] = region
         rng = self.rng
         user_ro = PTE_V | PTE_R | PTE_U | PTE_A | PTE_D
         partial = [user_ro, USER_RX, SUPER_RW, USER_RW & ~PTE_A, USER_RW & ~PTE_D]
@@ -971,13 +1079,21 @@ class RandomTest(DeviceSetup):
         bad.append(broken)
         return good, bad
 
+    def blocked(self, device: int, vaddr: int) -> bool:
+        span = self.unused[device]
+        return span is not None and span[0] <= vaddr < span[1]
+
     def random_burst(self, device: int, pools):
         rng = self.rng
         settings = self.settings
         write = rng.random() < settings["write_share"] and not (
             device == DISPLAY and rng.random() < 0.5)
-        good, bad = pools
-        page = rng.choice(bad if rng.random() < settings["fault_share"] else good)
+        good, bad = ([page for page in pool if not self.blocked(device, page)]
+                     for pool in pools)
+        pool = bad if bad and (rng.random() < settings["fault_share"] or not good) else good
+        if not pool:
+            return None
+        page = rng.choice(pool)
         size = 3 if rng.random() < 0.7 else rng.randrange(3)
         roll = rng.random()
         if roll < settings["fixed_share"]:
@@ -1027,6 +1143,9 @@ class RandomTest(DeviceSetup):
                 await env.program_device(device, MODE_SV39)
                 self.flips += 1
                 continue
+            if rng.random() < settings["pointer_share"]:
+                await self.pointer_change(rng.randrange(2))
+                continue
             # Write protection is taken back as often as it is given, so the share of
             # faulting writes stays low.
             if self.protected and rng.random() < 0.5:
@@ -1034,7 +1153,10 @@ class RandomTest(DeviceSetup):
             else:
                 device, vaddr = rng.choice(self.remappable)
             pscid = self.pscids[device]
-            address = env.tables.pte_address(pscid, vaddr, 0, False)
+            try:
+                address = env.tables.pte_address(pscid, vaddr, 0, False)
+            except KeyError:
+                continue        # a pointer above the page is invalid or a leaf for now
             old = env.tables.words[address]
             if not old & PTE_W:
                 value = old | PTE_W
@@ -1050,6 +1172,117 @@ class RandomTest(DeviceSetup):
                                        use_pscid="pscid" in form, pscid=pscid)
             self.commands.append((form, cycles))
 
+    # POINTER CHANGES
+    def copy_table(self, table: int, level: int) -> int:
+        """A new table with the entries of `table`, 4 KiB and 2 MiB leaves moved to fresh
+        frames. Below level 2 only the pointer to the 4 KiB pages is copied in depth, and the
+        other pointers are shared."""
+        tables = self.env.tables
+        copy = tables.new_table()
+        words = {}
+        for slot in range(512):
+            pte = tables.words.get(table + slot * sv39.PTE_BYTES)
+            if pte is None:
+                continue
+            flags = pte & 0x3FF
+            if pte & PTE_V and pte & (PTE_R | PTE_X) and not pte & sv39.PTE_N:
+                frames = 1 if level == 0 else 512
+                pte = sv39.make_pte(self.layout.frames(frames, align=frames * FRAME) >> 12,
+                                    flags)
+            elif pte & PTE_V and level == 1 and slot == 0:
+                pte = sv39.make_pte(self.copy_table(sv39.pte_ppn(pte) << 12, 0) >> 12, flags)
+            words[copy + slot * sv39.PTE_BYTES] = pte
+        # The new table is reachable only once its pointer is written, so it goes in as
+        # part of the base image.
+        tables.words.update(words)
+        self.env.load_tables(words)
+        return copy
+
+    async def wait_unused(self, device: int, start: int, end: int) -> bool:
+        """Wait until no transaction of the device under [start, end) is queued or open."""
+        env = self.env
+        master = env.masters[device]
+        for _ in range(self.settings["limit"]):
+            queued = [item.fields["addr"] for item in
+                      list(master.sent[False]) + list(master.sent[True]) +
+                      list(master.writes_aw)]
+            open_txns = [txn.addr for write in (False, True)
+                         for waiting in env.scoreboard.open[(device, write)].values()
+                         for txn in waiting]
+            if not any(start <= addr < end for addr in queued + open_txns):
+                return True
+            await env.wait_cycles(1)
+        self.error(f"{DEVICE_LABELS[device]} traffic under {start:#x} still open after "
+                   f"{self.settings['limit']} cycles")
+        return False
+
+    async def pointer_change(self, device: int):
+        """Change a pointer PTE of the device's region: point it at a copy that maps other
+        frames, or mark it invalid or make it a megapage for a while and then restore it."""
+        tables = self.env.tables
+        rng = self.rng
+        region = self.regions[device]
+        kind = rng.choice(("repoint", "invalid", "megapage"))
+        level = 1 if kind == "megapage" else rng.choice((1, 2))
+        address = tables.pte_address(self.pscids[device], region, level, False)
+        old = tables.words[address]
+        if kind == "repoint":
+            copy = self.copy_table(sv39.pte_ppn(old) << 12, level - 1)
+            await self.fenced_pointer_write(device, address, level,
+                                            sv39.make_pte(copy >> 12, old & 0x3FF))
+        else:
+            if kind == "invalid":
+                value = old & ~PTE_V
+            else:
+                value = sv39.make_pte(self.layout.frames(512, align=1 << 21) >> 12,
+                                      USER_RW | PTE_X)
+            await self.fenced_pointer_write(device, address, level, value)
+            await self.env.wait_cycles(rng.randrange(*self.settings["pointer_hold"]))
+            await self.fenced_pointer_write(device, address, level, old)
+        name = f"{kind}_{level}"
+        self.pointer_changes[name] = self.pointer_changes.get(name, 0) + 1
+
+    async def fenced_pointer_write(self, device: int, address: int, level: int, value: int):
+        """Write a pointer PTE of the device's region once nothing under it is queued or open,
+        and hold those pages back until a PSCID-only or global command after it has
+        completed, since the forms with an address keep the walk cache."""
+        env = self.env
+        region = self.regions[device]
+        span = 1 << (12 + sv39.VPN_PART_BITS * level)
+        self.unused[device] = (region, region + span)
+        await self.wait_unused(device, region, region + span)
+        env.tables.words[address] = value
+        env.write_pte(address, value)
+        form = self.rng.choice(("pscid", "global"))
+        cycles = await env.command(use_pscid=form == "pscid", pscid=self.pscids[device])
+        self.unused[device] = None
+        self.commands.append((form, cycles))
+
+    # FAULT QUEUE
+    async def drain(self, overflow_clear: float):
+        """Read and pop every record, and clear a set overflow flag with a chance."""
+        env = self.env
+        records, overflow = await env.read_fault_queue(check=False)
+        self.records_read += len(records)
+        if self.rng.random() < 0.3:
+            await env.read_register(iommu.REG_IRQ_STATUS)
+        if overflow:
+            self.overflows += 1
+            if self.rng.random() < overflow_clear:
+                register, bit = self.rng.choice(((iommu.REG_FQ_STATUS, iommu.FQ_OVERFLOW),
+                                                 (iommu.REG_IRQ_STATUS,
+                                                  iommu.IRQ_FQ_OVERFLOW)))
+                await env.write_register(register, bit)
+
+    async def drains(self, rounds_done):
+        while not rounds_done[0]:
+            gap = self.rng.randrange(*self.settings["drain_gap"])
+            for _ in range(gap):
+                if rounds_done[0]:
+                    return
+                await self.env.wait_cycles(1)
+            await self.drain(0.5)
+
     async def run_seed(self, seed: int):
         settings = self.settings
         env = self.env
@@ -1060,9 +1293,16 @@ class RandomTest(DeviceSetup):
         self.remappable = []
         self.protected = []
         self.commands = []
+        self.regions = [0, 0]
+        self.unused = [None, None]
+        self.pointer_changes = {}
         self.flips = 0
         self.overflows = 0
-        first = len(env.scoreboard.all_txns)
+        self.records_read = 0
+        sb = env.scoreboard
+        queue_stats = dict(sb.fault_queue.stats)
+        records_before = sb.fault_queue.made()
+        first = len(sb.all_txns)
         stale_before = env.model.stale_outcomes
         before = dict(env.tables.words)
         pools = [self.build_space(device) for device in (DISPLAY, CAMERA)]
@@ -1072,9 +1312,10 @@ class RandomTest(DeviceSetup):
         await self.enable()
         env.set_backpressure(**settings["backpressure"])
         start = env.cycle
-        for _ in range(settings["rounds"]):
+        for round_number in range(settings["rounds"]):
             done = [False]
             events = cocotb.start_soon(self.events(done))
+            drains = cocotb.start_soon(self.drains(done))
             tasks = [cocotb.start_soon(self.traffic(device, pools[device],
                                                    settings["per_round"]))
                      for device in (DISPLAY, CAMERA)]
@@ -1082,10 +1323,18 @@ class RandomTest(DeviceSetup):
                 await task
             done[0] = True
             await events
+            await drains
             await env.wait_idle(settings["limit"])
-            await self.check_fault_queue_empty(f"random seed {seed}", overflow_allowed=True)
+
+            # Records left unread carry over to the next round, so the queue can fill.
+            if round_number == settings["rounds"] - 1 or \
+                    self.rng.random() < settings["round_drain_share"]:
+                await self.drain(1.0)
+            await env.read_register(iommu.REG_FQ_STATUS)
+            await env.wait_cycles(2)
+            sb.check_fault_queue(env.cycle)
         env.set_backpressure()
-        txns = env.scoreboard.all_txns[first:]
+        txns = sb.all_txns[first:]
         errors = [txn for txn in txns if txn.outcome and txn.outcome.error]
         metric(f"random_{seed}_cycles", env.cycle - start)
         metric(f"random_{seed}_transactions", len(txns))
@@ -1094,8 +1343,22 @@ class RandomTest(DeviceSetup):
         metric(f"random_{seed}_commands", len(self.commands))
         metric(f"random_{seed}_command_cycles_max",
                max((cycles for _, cycles in self.commands if cycles is not None), default=0))
+        metric(f"random_{seed}_pointer_changes",
+               ",".join(f"{name}:{count}" for name, count in
+                        sorted(self.pointer_changes.items())) or "none")
         metric(f"random_{seed}_mode_flips", self.flips)
         metric(f"random_{seed}_fault_queue_overflows", self.overflows)
+        metric(f"random_{seed}_fault_records_read", self.records_read)
+        stats = sb.fault_queue.stats
+        for name in ("exact_windows", "bounded_windows", "exact_reads", "bounded_reads"):
+            metric(f"random_{seed}_fault_queue_{name}", stats[name] - queue_stats[name])
+        metric(f"random_{seed}_fault_queue_widest_window", stats["widest_window"])
+        metric(f"random_{seed}_fault_queue_most_states", stats["most_states"])
+        made = sb.fault_queue.made() - records_before
+        low, high = sb.fault_queue.queued()
+        metric(f"random_{seed}_fault_records_made", made)
+        metric(f"random_{seed}_fault_records_dropped",
+               made - self.records_read - low if low == high else "unknown")
         causes = {}
         for txn in errors:
             causes[txn.outcome.value] = causes.get(txn.outcome.value, 0) + 1
