@@ -628,6 +628,33 @@ class FaultTest(DeviceSetup):
             self.error(f"full queue: records {[str(r) for r in records]} with overflow "
                        f"{int(overflow)}, expected {[str(r) for r in expected]} with overflow")
         await env.write_register(iommu.REG_FQ_STATUS, iommu.FQ_OVERFLOW)
+        await self.pop_race()
+
+    async def pop_race(self):
+        """A full queue popped in the cycle a record is made takes the record. The pop's
+        write and the fault are started at several offsets, and at least one must meet."""
+        env = self.env
+        sb = env.scoreboard
+        met = 0
+        for offset in range(8):
+            for index in range(8):
+                await env.wait_for(issue(env, DISPLAY, False, 0x5000 + 8 * index, ident=index))
+            pop = cocotb.start_soon(env.write_register(iommu.REG_FQ_POP, 0))
+            await env.wait_cycles(offset)
+            burst = issue(env, CAMERA, True, 0x6000, ident=offset)
+            await pop
+            await env.wait_idle(500)
+            txn = burst.txn
+            if txn is not None and sb.exact_record_cycle(txn) and \
+                    txn.accept + 1 in sb.fault_queue.pops:
+                met += 1
+            await env.read_fault_queue(check=False)
+            await env.write_register(iommu.REG_FQ_STATUS, iommu.FQ_OVERFLOW)
+            for entry in sb.unread_records():
+                entry.matched = True
+        metric("fault_pop_race_met", met)
+        if not met:
+            self.error("pop race: no pop fell in the cycle of a record made at a full queue")
 
     async def walk_fault_order(self):
         """Four walks that fault, started in one cycle. The walks' lengths are not fixed to
