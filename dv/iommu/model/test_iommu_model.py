@@ -7,6 +7,7 @@ from bg_iommu_model import model as iommu  # noqa: E402
 from bg_iommu_model.model import (CAUSE_DISALLOWED, CAUSE_TYPE_DISALLOWED,  # noqa: E402
                                   MODE_BARE, MODE_SV39, IommuModel, Outcome, Transaction,
                                   crosses_page, device_register, mode_value)
+from bg_iommu_model.faultq import FaultQueueModel, PendingRecord  # noqa: E402
 from bg_iommu_model.scoreboard import DmaScoreboard  # noqa: E402
 from bg_iommu_model.tables import USER_RW, TableBuilder  # noqa: E402
 from bg_model import sv39  # noqa: E402
@@ -198,3 +199,54 @@ def test_stale_translation_open_at_command_completion():
     assert model.command_idle(50)
     sb.command_done(50)
     assert any("still open" in error for error in sb.errors)
+
+
+# FAULT QUEUE
+def queued_record(device, write, accept, first, last, ident=0):
+    txn = read(accept=accept, device=device, write=write, ident=ident)
+    return PendingRecord(txn, frozenset({CAUSE_DISALLOWED}), first, last)
+
+
+def head_info(device, write, ident=0):
+    return CAUSE_DISALLOWED | device << 16 | int(write) << 17 | ident << 24
+
+
+def test_records_of_one_cycle_in_channel_order():
+    queue = FaultQueueModel()
+    for device, write in ((1, True), (0, False), (1, False), (0, True)):
+        queue.add(queued_record(device, write, 10, 11, 11))
+    queue.read(12, iommu.REG_FQ_STATUS, 4)
+    queue.read(13, iommu.REG_FQ_HEAD_INFO, head_info(0, False))
+    queue.pop(14)
+    queue.read(15, iommu.REG_FQ_HEAD_INFO, head_info(0, True))
+    assert queue.check(20) == []
+    queue.read(21, iommu.REG_FQ_HEAD_INFO, head_info(1, True))
+    assert len(queue.check(22)) == 1
+
+
+def test_pop_makes_room_first_and_full_queue_drops():
+    queue = FaultQueueModel()
+    for index in range(8):
+        queue.add(queued_record(0, False, 2 * index, 2 * index + 1, 2 * index + 1, index))
+    queue.add(queued_record(1, False, 29, 30, 30, 8))
+    queue.add(queued_record(1, True, 29, 30, 30, 9))
+    queue.pop(30)
+    queue.read(31, iommu.REG_FQ_STATUS, 8 | iommu.FQ_OVERFLOW)
+    queue.read(32, iommu.REG_IRQ_STATUS, iommu.IRQ_FQ_NOT_EMPTY | iommu.IRQ_FQ_OVERFLOW)
+    queue.clear_overflow(33)
+    queue.read(34, iommu.REG_FQ_STATUS, 8)
+    assert queue.check(40) == []
+
+
+def test_bounded_window_allows_either_order():
+    for first in ((0, False), (1, True)):
+        queue = FaultQueueModel()
+        queue.add(queued_record(0, False, 10, 11, 30))
+        queue.add(queued_record(1, True, 12, 13, 14))
+        queue.read(40, iommu.REG_FQ_HEAD_INFO, head_info(*first))
+        assert queue.check(41) == []
+    queue = FaultQueueModel()
+    queue.add(queued_record(0, False, 10, 11, 12))
+    queue.add(queued_record(1, True, 12, 13, 14))
+    queue.read(40, iommu.REG_FQ_HEAD_INFO, head_info(1, True))
+    assert len(queue.check(41)) == 1
