@@ -30,10 +30,65 @@ transaction at a physical address or an error response with a fault cause.
   a walk's length before acceptance.
 - Each error transaction makes one fault record (cause, device, read or write, ID, address).
 
-The model reads every PTE of one walk from the same image. This holds because the tests
-change only leaf PTEs. A command counts as completed at the STATUS read that first finds
-CMD_BUSY clear, which can be later than the real completion, so the window rule is checked a
-little more loosely than the interface allows.
+A command counts as completed at the STATUS read that first finds CMD_BUSY clear, which can
+be later than the real completion, so the window rule is checked a little more loosely than
+the interface allows.
+
+Pointer changes
+~~~~~~~~~~~~~~~
+
+The model reads every PTE of one walk from the same image, while the block may read the
+levels of a walk in different cycles or take a pointer from the walk cache. For leaf changes
+the two agree because the leaf read decides. The random test also changes pointer PTEs, and
+it does so in a way that keeps the one-image walk sound:
+
+- Before it writes a pointer, it waits until no transaction of the device under that pointer
+  is queued or open.
+- It sends nothing under the pointer until a PSCID-only or global command, written after the
+  change, has completed. These forms remove the device's walk-cache entries. The forms with
+  an address remove only leaf translations and are never used for a pointer change.
+- Each device has its own root, so no walk of the other device reads the pointer.
+
+A walk that uses the pointer therefore ended before the write or was started by a
+transaction accepted after the command completed, and then no walk-cache entry read before
+the write is left. Every pointer that a walk uses holds one value from its read to the leaf
+read, so the walk equals the walk of one image at the leaf read. A leaf translation cached
+before the change stays legal until a command covers it, which the window rule already
+allows (a global page after a PSCID-only command).
+
+To see that the check notices a stale pointer, we ran the random test once on seed 301 with
+the command after each pointer change replaced by one with USE_VADDR and USE_PSCID naming a
+page under the pointer, a scratch change that was not kept. That form keeps the walk cache,
+so the block may go on walking from the old pointer, while the model takes the named page as
+covered. The scoreboard reported 17 issues through old tables, each on a page that a command
+with an address had named after the pointer moved (the first a camera read of 0x4080012150
+issued to 0x140011150 after its root pointer was moved, where the model allowed only
+0x1c0011150), and the test failed.
+
+Fault queue
+~~~~~~~~~~~
+
+The cycle in which a record is made is not seen at the ports, so the model gives each record
+a window:
+
+- A fault found at acceptance (cause 256 or 260) on a channel whose earlier transactions have
+  all completed, with no command running, is made in the cycle after acceptance. The
+  transaction passes the core as a passthrough, which Bluegrass-TLB interface answers in the
+  next cycle, and the empty output queue takes it at once.
+- Any other record is made between the cycle after acceptance and the first beat of its
+  error response, because the error is known only once the translation has left the core.
+  For an AW translated by the core the first W beat taken upstream also bounds it, since
+  WREADY waits for the translation.
+
+The records of one channel are made in acceptance order. The model replays the queue cycle
+by cycle and keeps every state that the windows allow. At the edge that ends a cycle the pop
+comes first, then the records of the cycle in channel order, each dropped when the queue is
+full. A drop sets the overflow flag, and where a clear falls in the same cycle the flag may
+end either way, because the interface does not order them. A register read whose setup phase
+is in cycle s sees the state before the edge that ends s. Every read of FQ_STATUS,
+IRQ_STATUS and the head registers must match one of the states, and the states that disagree
+are removed. A read is exact when every state gives the same value, and bounded otherwise.
+The replay stops with an error past 20,000 states.
 
 Environment
 -----------
@@ -80,7 +135,8 @@ The scoreboard checks:
   B SLVERR after the last W beat, and the model's cause for each
 - that an error response follows every earlier response of its channel, that nothing later
   on the channel is issued before it, and that no error R beat falls inside a downstream burst
-- fault records read through the registers against the error transactions, in channel order
+- fault records read through the registers against the error transactions, and every read
+  of the fault queue against the replayed queue (in ``FaultTest`` and ``RandomTest``)
 - that no transaction still open when a command is seen complete carries a translation that
   only an image from before the command explains
 - PTE reads as single-beat 8-byte reads with ARCACHE 0010 and ARPROT 001, ARID 0 or 1,
@@ -121,8 +177,11 @@ prints its figures as ``METRIC`` lines.
      - causes 256 (Off and reserved), 260, 12, 13, 15 in U and S mode with SUM clear and
        set, and 1, 5, 7 at each level, errors among other IDs and the same ID with R gaps
        downstream, SLVERR, DECERR and EXOKAY passed through, the queue past 8 records with
-       its overflow, clear and ``irq``, and the record order of four channels faulting in one
-       cycle (a figure, because the records need not be made in one cycle)
+       its overflow, clear and ``irq``, the record order of faults found at acceptance in one
+       cycle on four and on two channels and in staggered cycles, four such records at a
+       queue holding six, a pop in the cycle a record meets a full queue, and the order of
+       four walk faults started in one cycle (a figure, because the length of a walk is not
+       fixed to the cycle)
    * - ``ContextChangeTest``
      - context writes in both word orders with misses between them, contexts whose own MODE
        field differs, Bare, Off and Sv39 changes under traffic, and one PSCID naming another
@@ -130,8 +189,11 @@ prints its figures as ``METRIC`` lines.
    * - ``RandomTest``
      - random INCR, FIXED and WRAP bursts of every size from both devices over 4 KiB (some
        global), 64 KiB, 2 MiB and 1 GiB pages, holes and PTE read errors, leaf PTE changes each
-       followed by a command of a random form, mode changes, responses reordered and read
-       beats interleaved downstream, on fixed seeds
+       followed by a command of a random form, pointer PTEs at levels 2 and 1 moved to copies
+       that map other frames, made invalid or replaced by a megapage and restored, each fenced
+       as in Pointer changes, mode changes, the fault queue read at random times and left
+       unread across rounds so that it overflows, responses reordered and read beats
+       interleaved downstream, on fixed seeds
 
 Commands, Q-Channel and reset are tested in ``dv/iommu/command_tests.py``,
 ``dv/iommu/iommu_qchannel_tests.py`` and ``dv/iommu/iommu_reset_tests.py``, run by
@@ -258,8 +320,9 @@ Results
 -------
 
 These figures come from one run of every test on the seeds in ``dv/tests/cases/iommu.json``,
-from random initial state with the checkers bound. All seven tests pass, and every latency
-figure meets its target.
+from random initial state with the checkers bound, with the DMA tests of ``make test-iommu``
+(``dv/iommu/test_iommu.py``). All seven tests pass, and every latency figure meets its
+target.
 
 .. list-table::
    :header-rows: 1
@@ -285,17 +348,34 @@ figure meets its target.
    * - streaming, 16 KiB read and 8 KiB written under backpressure
      - 2,986 cycles (display 5.49 and camera 2.74 bytes per cycle)
    * - random test, three seeds of 960 transactions
-     - 189 error responses, 56 commands (longest 165 cycles from the CMD write to the
-       STATUS read that found it done), 4 outcomes legal only from an image before a change
+     - 269 error responses, 79 commands (longest 231 cycles from the CMD write to the
+       STATUS read that found it done), 26 pointer changes (11 moved, 7 made invalid
+       and restored, 8 made a megapage and restored), 4 outcomes legal only from an image
+       before a change
+   * - random test, fault queue
+     - 252 records read and 17 dropped, overflow seen 9 times, 5 records with an exact
+       window and the widest window 199 cycles, 822 reads exact and 93 bounded, at most
+       748 queue states
+   * - fault test, fault queue
+     - 108 records with an exact window and 85 bounded, 535 reads exact and 45 bounded
 
 Every fault cause came back as the model predicted, the queue kept the first eight of twelve
 records and set its overflow flag, and downstream SLVERR, DECERR and EXOKAY passed through
-with no record. Four channels faulting in one cycle left their records in channel order.
+with no record. Faults found at acceptance in one cycle left their records in channel order
+in all four cases, staggered ones in cycle order, and at a queue holding six the two camera
+records were dropped. Four walk faults started in one cycle left display AR, camera AR,
+display AW, camera AW.
+
+Two scratch runs, not kept, showed that the fault queue checks notice a wrong rule. With the
+model's channel order reversed, ``FaultTest`` failed with 47 errors, and with the pop taken
+after the records of its cycle it failed on the pop race. ``RandomTest`` on seed 301 passed
+with the reversed order, because few of its records have an exact window.
 
 What the tests leave out:
 
 - Command completion is taken from polled STATUS reads, a few cycles after it happens, so
   the drain rule of commands (review rows I4 and I5) is checked a little loosely here.
-- The random test changes leaf PTEs only, and the model's one-image walk relies on it.
-- An overflowed fault queue drops records that the random test then cannot check (3 rounds of
-  36).
+- Pointer changes are always fenced before use by a PSCID-only or global command, so a walk
+  racing a pointer write is not exercised, and the one-image walk relies on it.
+- Most random-test records can be made anywhere in a window (5 of 269 exact), so the order of
+  records of different channels there is checked only where windows and reads fix it.
