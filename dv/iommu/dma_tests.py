@@ -614,12 +614,12 @@ class FaultTest(DeviceSetup):
         if any(txn is None for txn in txns) or len({txn.accept for txn in txns}) != 1 or \
                 not all(sb.exact_record_cycle(txn) for txn in txns):
             self.error("full queue: the four faults were not certainly recorded in one cycle")
-        key_made = [entry for entry in sb.unread_records()]
-        expected = [env.model.record(entry.txn, min(entry.causes)) for entry in key_made
+        pending = sb.unread_records()
+        expected = [env.model.record(entry.txn, min(entry.causes)) for entry in pending
                     if entry.txn not in txns] + \
             [env.model.record(txn, CAUSE_DISALLOWED) for txn in txns if not txn.device]
         records, overflow = await env.read_fault_queue(check=False)
-        for entry in key_made:
+        for entry in pending:
             entry.matched = True
         metric("fault_one_cycle_full_record_order",
                ",".join(f"{record.device}{'w' if record.write else 'r'}" for record in records))
