@@ -26,7 +26,7 @@ LINT_TARGETS := $(addprefix lint-,$(BUILDS))
 ELAB_TARGETS := $(addprefix elab-,$(BUILDS))
 SYNTH_TARGETS := $(addprefix synth-,$(BUILDS) iommu)
 PNR_TARGETS := $(addprefix pnr-,$(BUILDS) iommu)
-GATES_TARGETS := $(addprefix gates-,$(BUILDS))
+GATES_TARGETS := $(addprefix gates-,$(BUILDS) iommu)
 MODEL_TARGETS := $(addprefix model-,$(MODELS))
 FORMAL_TARGETS := $(addprefix formal-,$(PROOFS))
 
@@ -171,10 +171,14 @@ $(PNR_TARGETS): pnr-%:
 # GATE-LEVEL SIMULATION
 # Runs on the netlist that make synth-<build> or make pnr-<build> left, with the flow's cell
 # models and our own macro models, and never starts a synthesis or a layout itself.
-GATES_ROUTED_TARGETS := $(addprefix gates-routed-,$(BUILDS))
+GATES_ROUTED_TARGETS := $(addprefix gates-routed-,$(BUILDS) iommu)
 GATES_JOBS ?= 2
 GATES_SIZES_small := small
 GATES_SIZES_large := $(if $(LAYOUT_REDUCED),large-layout,large)
+GATES_SIZES_iommu := iommu
+GATES_DESIGN_small := bg_tlb_small
+GATES_DESIGN_large := bg_tlb_large
+GATES_DESIGN_iommu := bg_iommu
 GATES_CHECK ?= all
 GATES = $(PYTHON) dv/gates/run_gates.py $* --flow-home $(FLOW_HOME) --jobs $(GATES_JOBS) \
   --check $(GATES_CHECK)
@@ -186,14 +190,14 @@ gates: $(GATES_TARGETS)
 $(GATES_TARGETS): gates-%:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME must point to the OpenROAD flow"; exit 1; }
 	$(GATES) --work $(BUILD_DIR)/gates/$* \
-	  --netlist $(BUILD_DIR)/orfs/$*/results/asap7/bg_tlb_$*/base/1_2_yosys.v
+	  --netlist $(BUILD_DIR)/orfs/$*/results/asap7/$(GATES_DESIGN_$*)/base/1_2_yosys.v
 
 gates-routed: $(GATES_ROUTED_TARGETS)
 
 $(GATES_ROUTED_TARGETS): gates-routed-%:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME must point to the OpenROAD flow"; exit 1; }
 	$(GATES) --stage routed --sizes $(GATES_SIZES_$*) --work $(BUILD_DIR)/gates-routed/$* \
-	  --netlist $(LAYOUT_HOME)/results/asap7/bg_tlb_$*/base/6_final.v
+	  --netlist $(LAYOUT_HOME)/results/asap7/$(GATES_DESIGN_$*)/base/6_final.v
 
 clean:
 	rm -rf $(BUILD_DIR)

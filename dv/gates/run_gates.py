@@ -3,6 +3,7 @@ import re
 import subprocess
 import sys
 import time
+from dataclasses import dataclass
 from pathlib import Path
 from xml.etree import ElementTree
 
@@ -28,6 +29,19 @@ INSTANCE = re.compile(r"^\s*([A-Za-z_][A-Za-z0-9_$]*)\s+(?:\\\S+|[A-Za-z_][A-Za-
                       re.MULTILINE)
 KEYWORDS = {"module", "else", "begin", "end", "assign", "always", "initial"}
 RESET_CASES = {"high": [], "low": ["+qreq_low"]}
+
+
+@dataclass(frozen=True)
+class Block:
+    top: str
+    reset_bench: str
+    test_module: str
+    test: str
+
+
+TLB = Block("bg_tlb_top", "bg_reset_x_tb", "top_tests", "LatencyTest")
+BLOCKS = {"small": TLB, "large": TLB,
+          "iommu": Block("bg_iommu_top", "bg_iommu_reset_x_tb", "dma_tests", "GateTest")}
 
 
 class PortsOnlyVerilator(Verilator):
@@ -86,7 +100,7 @@ def stdcell_models(flow_home, cells):
     return sorted({models[cell] for cell in cells})
 
 
-def flatten(netlist, flow_home, work, cells):
+def flatten(netlist, flow_home, work, cells, top):
     """Map the cells to Yosys gates from their Liberty functions for Verilator. Cells without
     a function (clock gates) and physical-only cells (tap, filler) are left to Verilog models."""
     flat = work / "netlist_flat.v"
@@ -94,7 +108,7 @@ def flatten(netlist, flow_home, work, cells):
     physical = flow_home / "platforms" / "asap7" / "verilog" / "stdcell" / "empty.v"
     script = (f"read_liberty -ignore_miss_func {libraries}; "
               f"read_verilog -noblackbox {physical}; "
-              f"read_verilog {netlist}; hierarchy -top bg_tlb_top; flatten; "
+              f"read_verilog {netlist}; hierarchy -top {top}; flatten; "
               f"write_verilog -noattr {flat}")
     log = work / "flatten.log"
     result = subprocess.run(["yosys", "-q", "-l", str(log), "-p", script])
@@ -108,17 +122,17 @@ def flatten(netlist, flow_home, work, cells):
     return flat
 
 
-def public_ports(flat, work):
+def public_ports(flat, work, top):
     ports = [match.group(1) for match in map(PORT.match, flat.read_text().splitlines()) if match]
     if not ports:
         raise SystemExit(f"no ports found in {flat}")
     control = work / "public_ports.vlt"
-    lines = [f'public_flat_rw -module "bg_tlb_top" -var "{port}"' for port in ports]
+    lines = [f'public_flat_rw -module "{top}" -var "{port}"' for port in ports]
     control.write_text("`verilator_config\n" + "\n".join(lines) + "\n")
     return control
 
 
-def run_cocotb(sizes, flat, work, testcase, jobs):
+def run_cocotb(block, sizes, flat, work, testcase, jobs):
     """One top-level test on the flat netlist, random initial state as in the RTL runs."""
     build_dir = work / "verilator"
     test_dir = work / testcase
@@ -128,8 +142,8 @@ def run_cocotb(sizes, flat, work, testcase, jobs):
     runner = PortsOnlyVerilator()
     try:
         runner.build(
-            sources=[public_ports(flat, work), flat, *MACRO_MODELS, ICG_MODEL],
-            hdl_toplevel="bg_tlb_top",
+            sources=[public_ports(flat, work, block.top), flat, *MACRO_MODELS, ICG_MODEL],
+            hdl_toplevel=block.top,
             build_args=[*NETLIST_BUILD_ARGS, "-j", str(jobs)],
             build_dir=build_dir,
             always=True,
@@ -138,8 +152,8 @@ def run_cocotb(sizes, flat, work, testcase, jobs):
         return f"Verilator could not build the netlist: {error}"
     try:
         runner.test(
-            test_module="top_tests",
-            hdl_toplevel="bg_tlb_top",
+            test_module=block.test_module,
+            hdl_toplevel=block.top,
             hdl_toplevel_lang="verilog",
             testcase=[testcase],
             plusargs=bg_runner.PLUSARGS,
@@ -164,14 +178,14 @@ def run_cocotb(sizes, flat, work, testcase, jobs):
     return None
 
 
-def run_reset_from_x(netlist, flow_home, work, cells):
+def run_reset_from_x(block, netlist, flow_home, work, cells):
     """Icarus keeps every flop at X until reset, unlike Verilator. Each level of qreq_n at
     reset release gets its own run from X."""
     image = work / "reset_x.vvp"
-    sources = [GATES_DIR / "bg_reset_x_tb.sv", netlist, *stdcell_models(flow_home, cells)]
+    sources = [GATES_DIR / f"{block.reset_bench}.sv", netlist, *stdcell_models(flow_home, cells)]
     compile_log = work / "reset_x_compile.log"
     with open(compile_log, "w") as log:
-        result = subprocess.run(["iverilog", "-g2012", "-s", "bg_reset_x_tb", "-o", str(image),
+        result = subprocess.run(["iverilog", "-g2012", "-s", block.reset_bench, "-o", str(image),
                                  *map(str, sources)], stdout=log, stderr=subprocess.STDOUT)
     if result.returncode != 0:
         return [f"Icarus could not compile the netlist, see {compile_log}"]
@@ -191,17 +205,19 @@ def run_reset_from_x(netlist, flow_home, work, cells):
 
 def main():
     parser = argparse.ArgumentParser(description="Gate-level runs of a synthesized or routed build")
-    parser.add_argument("build", choices=["small", "large"])
+    parser.add_argument("build", choices=sorted(BLOCKS))
     parser.add_argument("--stage", choices=["synth", "routed"], default="synth")
     parser.add_argument("--netlist", type=Path, required=True)
     parser.add_argument("--flow-home", type=Path, required=True)
     parser.add_argument("--work", type=Path, required=True)
-    parser.add_argument("--test", default="LatencyTest")
+    parser.add_argument("--test", help="top-level test, if not the block's own choice")
     parser.add_argument("--sizes", help="testbench build settings, if not those of the build")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--check", choices=["all", "reset", "test"], default="all",
                         help="reset from X in Icarus, the top-level test, or both")
     args = parser.parse_args()
+    block = BLOCKS[args.build]
+    test = args.test or block.test
 
     if not args.netlist.is_file():
         step = "synth" if args.stage == "synth" else "pnr"
@@ -219,7 +235,7 @@ def main():
     # RESET FROM X
     if args.check in ("all", "reset"):
         start = time.monotonic()
-        reset_failures = run_reset_from_x(netlist, flow_home, work, cells)
+        reset_failures = run_reset_from_x(block, netlist, flow_home, work, cells)
         print(f"BG_GATES {label} reset from X: {'; '.join(reset_failures) or 'pass'} "
               f"({time.monotonic() - start:.0f} s)")
         failures += reset_failures
@@ -229,14 +245,14 @@ def main():
     # TOP-LEVEL TEST
     if args.check in ("all", "test"):
         start = time.monotonic()
-        flat = flatten(netlist, flow_home, work, cells)
-        failure = run_cocotb(args.sizes or args.build, flat, work, args.test, args.jobs)
-        print(f"BG_GATES {label} {args.test}: {failure or 'pass'} "
+        flat = flatten(netlist, flow_home, work, cells, block.top)
+        failure = run_cocotb(block, args.sizes or args.build, flat, work, test, args.jobs)
+        print(f"BG_GATES {label} {test}: {failure or 'pass'} "
               f"({time.monotonic() - start:.0f} s)")
         if failure:
             failures.append(failure)
     else:
-        print(f"BG_GATES {label} {args.test}: not run (--check {args.check})")
+        print(f"BG_GATES {label} {test}: not run (--check {args.check})")
 
     if failures:
         raise SystemExit(f"gate-level runs of the {label} netlist failed")
