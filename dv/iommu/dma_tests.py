@@ -1101,3 +1101,105 @@ class RandomTest(DeviceSetup):
             causes[txn.outcome.value] = causes.get(txn.outcome.value, 0) + 1
         metric(f"random_{seed}_causes", ",".join(f"{cause}:{count}" for cause, count in
                                                   sorted(causes.items())) or "none")
+
+
+# GATE-LEVEL
+@pyuvm.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+class GateTest(DeviceSetup):
+    """One short pass over the main paths, sized for the synthesized netlist: a three-level
+    walk, a micro-TLB and a shared-TLB hit, a read and a write that fault with their records
+    and irq, and an address command after a remap. Only the top-level ports are read."""
+
+    async def body(self):
+        settings = self.settings
+        env = self.env
+        await self.setup(settings["seed"], (settings["memory_latency"],) * 2)
+        await self.enable()
+        await env.write_register(iommu.REG_IRQ_ENABLE,
+                                 iommu.IRQ_FQ_NOT_EMPTY | iommu.IRQ_CMD_DONE)
+        start = env.cycle
+        limits = {"walk": settings["walk_bound"], "utlb_hit": settings["utlb_hit"],
+                  "stlb_hit": settings["stlb_hit"]}
+        latencies = {}
+        pte_reads = {}
+
+        # Walk, micro-TLB hit and shared-TLB hit on the display
+        page = self.fresh_page(DISPLAY)
+        self.layout.fill_pattern(self.layout.paddr(DISPLAY_PSCID, page))
+        self.expect_pattern(self.layout)
+        shared = self.fresh_page(DISPLAY)
+        steps = (("walk", False, page, 3), ("utlb_hit", False, page + 0x40, 3),
+                 ("shared_walk", True, shared, 1), ("stlb_hit", False, shared + 0x80, 0))
+        for name, write, vaddr, length in steps:
+            reads = len(env.pte_reads)
+            latencies[name] = await self.measure(DISPLAY, write, vaddr, length=length)
+            pte_reads[name] = len(env.pte_reads) - reads
+        for name, limit in limits.items():
+            metric(f"gate_{name}", latencies[name])
+            metric(f"gate_{name}_pte_reads", pte_reads[name])
+            if latencies[name] is None or latencies[name] > limit:
+                self.error(f"{name} latency {latencies[name]}, target {limit}")
+        expected_reads = {"walk": 3, "utlb_hit": 0, "stlb_hit": 0}
+        if any(pte_reads[name] != count for name, count in expected_reads.items()):
+            self.error(f"PTE reads {pte_reads}, {expected_reads} expected")
+        paddr = self.layout.paddr(DISPLAY_PSCID, shared)
+        written = b"".join(struct.pack("<Q", pattern(shared + 8 * beat)) for beat in range(2))
+        if env.peek(paddr, len(written)) != written:
+            self.error(f"display write to {shared:#x} not found at {paddr:#x}")
+
+        # A read and a write that fault, the write's W beats dropped
+        hole = self.layout.region()
+        bad_read = issue(env, DISPLAY, False, hole + 0x100, 3, ident=2)
+        bad_write = issue(env, CAMERA, True, hole + 0x200, 3, ident=3)
+        await env.wait_idle(settings["limit"])
+        await env.wait_cycles(2)
+        irq_with_records = int(env.dut.irq.value)
+        records, _ = await self.check_fault_queue_empty("gate")
+        await env.wait_cycles(2)
+        irq_after_pops = int(env.dut.irq.value)
+        causes = [record.cause for record in records]
+        metric("gate_error_causes", ",".join(str(cause) for cause in causes) or "none")
+        metric("gate_irq_with_records", irq_with_records)
+        metric("gate_irq_after_pops", irq_after_pops)
+        for burst in (bad_read, bad_write):
+            txn = burst.txn
+            beats = None if txn is None else len(txn.w_beats) if txn.write else txn.beats
+            if txn is None or txn.outcome is None or not txn.outcome.error or beats != 4:
+                self.error(f"{txn.name() if txn else burst.fields}: an error response with "
+                           f"4 beats expected, {beats} seen")
+        if sorted(causes) != [13, 15]:
+            self.error(f"fault causes {causes}, 13 for the read and 15 for the write expected")
+        if env.scoreboard.down_w_bursts[CAMERA]:
+            self.error("the camera's faulted write sent W beats downstream")
+        if not irq_with_records or irq_after_pops:
+            self.error(f"irq {irq_with_records} with records queued and {irq_after_pops} after "
+                       f"they were popped, FQ_NOT_EMPTY enabled")
+
+        # Remap the walked page and invalidate it by address and PSCID
+        new_frame = self.layout.frames(1)
+        self.layout.fill_pattern(new_frame)
+        address = env.tables.pte_address(DISPLAY_PSCID, page, 0, False)
+        value = sv39.make_pte(new_frame >> 12, env.tables.words[address] & 0x3FF)
+        env.tables.words[address] = value
+        env.write_pte(address, value)
+        cycles = await env.command(use_vaddr=True, vaddr=page, use_pscid=True,
+                                   pscid=DISPLAY_PSCID)
+        irq_status = await env.read_register(iommu.REG_IRQ_STATUS)
+        await env.write_register(iommu.REG_IRQ_STATUS, iommu.IRQ_CMD_DONE)
+        reads = len(env.pte_reads)
+        burst = issue(env, DISPLAY, False, page + 0x40, 3, ident=1)
+        txn = await env.wait_for(burst)
+        remap_reads = len(env.pte_reads) - reads
+        metric("gate_command_cycles", cycles)
+        metric("gate_remap_pte_reads", remap_reads)
+        metric("gate_cycles", env.cycle - start)
+        if cycles is None or not irq_status & iommu.IRQ_CMD_DONE:
+            self.error(f"command not seen done, IRQ_STATUS {irq_status:#x}")
+        if txn is None or txn.downstream_addr is None or \
+                txn.downstream_addr >> 12 != new_frame >> 12:
+            seen = None if txn is None or txn.downstream_addr is None else \
+                hex(txn.downstream_addr)
+            self.error(f"read after the command issued at {seen}, frame {new_frame:#x} "
+                       f"expected")
+        if not remap_reads:
+            self.error("read after the command took its translation without a PTE read")

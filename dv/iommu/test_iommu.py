@@ -15,6 +15,7 @@ TESTS = [
     "FaultTest",
     "ContextChangeTest",
     "RandomTest",
+    "GateTest",
 ]
 
 
