@@ -132,6 +132,11 @@ prints its figures as ``METRIC`` lines.
        global), 64 KiB, 2 MiB and 1 GiB pages, holes and PTE read errors, leaf PTE changes each
        followed by a command of a random form, mode changes, responses reordered and read
        beats interleaved downstream, on fixed seeds
+   * - ``GateTest``
+     - one short pass over the main paths for the gate-level runs: a three-level walk, a
+       micro-TLB and a shared-TLB hit on the display, a read and a write that fault (the
+       write's W beats dropped) with their records read back and ``irq``, and an address and
+       PSCID command after the walked page is remapped
 
 Commands, Q-Channel and reset are tested in ``dv/iommu/command_tests.py``,
 ``dv/iommu/iommu_qchannel_tests.py`` and ``dv/iommu/iommu_reset_tests.py``, run by
@@ -299,3 +304,96 @@ What the tests leave out:
 - The random test changes leaf PTEs only, and the model's one-image walk relies on it.
 - An overflowed fault queue drops records that the random test then cannot check (3 rounds of
   36).
+
+``GateTest`` passes on the RTL with the checkers bound, with the figures of its gate-level run
+below.
+
+Gate-level simulation
+---------------------
+
+``make gates-iommu`` runs two checks on the netlist that ``make synth-iommu`` leaves, and
+``make gates-routed-iommu`` runs the same two on the netlist that ``make pnr-iommu`` leaves.
+Neither target starts a synthesis or a layout. ``GATES_CHECK=reset`` or ``GATES_CHECK=test``
+runs one of the two alone. Every run is zero-delay with no SDF, so timing rests on the flow's
+static timing analysis alone.
+
+Reset from X
+~~~~~~~~~~~~
+
+Icarus Verilog runs the netlist with the flow's ASAP7 cell models under
+``dv/gates/bg_iommu_reset_x_tb.sv``, once with ``qreq_n`` high as reset ends and once with it
+low. Every input is driven from time zero. No valid or ``psel`` is presented during reset, and
+every ready that the block receives is high. The bench checks that:
+
+- ``qaccept_n`` and ``qdeny`` are still unknown before the first clock edge, so the run
+  starts from X,
+- every handshake output in the interface's reset rule is low before the first edge and in
+  each of the 4 reset cycles, and ``qaccept_n`` and ``qdeny`` are low at the end of reset,
+- every control output is known at the end of reset and in each of the 64 cycles after it.
+  These are ``pready``, ``pslverr``, ``irq``, ``qaccept_n``, ``qdeny``, ``qactive``, every
+  valid and ready of the five AXI interfaces, ``s*_axi_rlast``, ``s*_axi_rresp``,
+  ``s*_axi_bresp`` and ``m*_axi_wlast``,
+- with ``qreq_n`` low the block stays stopped for 16 cycles, with the address readies,
+  ``wready``, ``rvalid``, ``bvalid``, ``qaccept_n``, ``qdeny`` and ``qactive`` low. An AR, an
+  AW and its single W beat on each device and a STATUS read are then presented for 4 cycles,
+  in which ``qactive`` must be high and nothing may be taken, and then ``qreq_n`` rises,
+- with ``qreq_n`` high the same transfers are presented in the first cycle after reset, and
+  every address and the register read must be taken within 5 cycles,
+- both devices are Off after reset, so every transfer ends as an error transaction. Each read
+  gets one R beat with SLVERR, RLAST and zero data, each W beat is taken and dropped, and one
+  B with SLVERR follows it. Nothing appears on the downstream or PTE ports, and every
+  transfer is taken exactly once,
+- both runs end in the run state, with the address readies and ``qaccept_n`` high and
+  ``qdeny``, ``qactive``, ``irq``, ``wready``, ``rvalid`` and ``bvalid`` low.
+
+The TLB block keeps its own bench (``dv/gates/bg_reset_x_tb.sv``), because the two tops share
+no port but the clock, reset and Q-Channel.
+
+Top-level test
+~~~~~~~~~~~~~~
+
+Yosys flattens the netlist against the cells' Liberty functions. Verilator builds it at -O1
+with two build jobs, together with our model of the ASAP7 clock-gate cell
+(``dv/gates/bg_icg_model.sv``), and runs ``GateTest`` from random initial state. The IOMMU
+has no SRAM macro, because its shared TLB is held in flops.
+
+The IOMMU's testbench reads the top-level ports only, so the monitor, the reference model and
+the scoreboard all run on the netlist and nothing of the testbench is switched off there. The
+bound checkers of ``rtl/bg_iommu_check.f`` and the units' own assertions are not part of the
+netlist, so they do not run in this test. They run with ``GateTest`` on the RTL in
+``make test``.
+
+Results
+~~~~~~~
+
+The synthesized netlist is the one of the current RTL (65,637 cells). One run of
+``make gates-iommu`` took 6.5 minutes on a shared machine, 17 s for the two Icarus runs and
+375 s to flatten, build and run ``GateTest``, and no process of it used more than 2.2 GB. The
+routed netlist was not simulated, because the IOMMU's layout had not finished.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Synthesized netlist (``make gates-iommu``)
+   * - reset from X, ``qreq_n`` high
+     - fails: ``s*_axi_rlast`` and ``s*_axi_rresp`` are unknown until the device's first R
+       beat, ``s*_axi_bresp`` until its first B, and ``m*_axi_wlast`` through the whole run.
+       Every other check passes. The addresses were taken in cycle 5 after reset and the
+       register read in cycle 4.
+   * - reset from X, ``qreq_n`` low
+     - fails with the same four unknown outputs per device. The stopped state, the
+       presented transfers and the wake pass. The addresses were taken 5 cycles after
+       ``qreq_n`` rose and the register read 4 cycles after it.
+   * - ``GateTest``
+     - passes with the RTL's figures: a three-level walk in 66 cycles with 3 PTE reads, a
+       micro-TLB hit in 1 cycle and a shared-TLB hit in 3, neither with a PTE read, records
+       with causes 13 and 15, ``irq`` high with them queued and low after the pops, the
+       command seen done 9 cycles after the CMD write, and the read after it sent to the new
+       frame after 1 PTE read (294 cycles of traffic)
+
+The four unknown outputs come straight from payload flops of the R, B and W register slices,
+which have no reset. The interface gives them no value while their valid is low, and AXI
+ignores them then. The requirements ask for every control output to be known after reset,
+and we count RLAST, WLAST and the response codes among them, so the check fails and stays
+as it is. The RTL was not changed.
