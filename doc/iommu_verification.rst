@@ -262,9 +262,11 @@ checked as within 140 cycles, two walk bounds of 70.
 Results
 -------
 
-These figures come from one run of every test on the seeds in ``dv/tests/cases/iommu.json``,
-from random initial state with the checkers bound. All seven tests pass, and every latency
-figure meets its target.
+These figures come from one run of the first seven tests on the seeds in
+``dv/tests/cases/iommu.json``, from random initial state with the checkers bound. All seven
+pass, and every latency figure meets its target. ``GateTest`` was added later and passes on
+the RTL with the checkers bound, with the figures of its gate-level run (see Gate-level
+simulation).
 
 .. list-table::
    :header-rows: 1
@@ -305,9 +307,6 @@ What the tests leave out:
 - An overflowed fault queue drops records that the random test then cannot check (3 rounds of
   36).
 
-``GateTest`` passes on the RTL with the checkers bound, with the figures of its gate-level run
-below.
-
 Gate-level simulation
 ---------------------
 
@@ -327,7 +326,7 @@ every ready that the block receives is high. The bench checks that:
 
 - ``qaccept_n`` and ``qdeny`` are still unknown before the first clock edge, so the run
   starts from X,
-- every handshake output in the interface's reset rule is low before the first edge and in
+- every handshake output named in Bluegrass IOMMU interface, Clock and reset, is low before the first edge and in
   each of the 4 reset cycles, and ``qaccept_n`` and ``qdeny`` are low at the end of reset,
 - every control output is known at the end of reset and in each of the 64 cycles after it.
   These are ``pready``, ``pslverr``, ``irq``, ``qaccept_n``, ``qdeny``, ``qactive``, every
@@ -378,7 +377,8 @@ routed netlist was not simulated, because the IOMMU's layout had not finished.
      - Synthesized netlist (``make gates-iommu``)
    * - reset from X, ``qreq_n`` high
      - fails: ``s*_axi_rlast`` and ``s*_axi_rresp`` are unknown until the device's first R
-       beat, ``s*_axi_bresp`` until its first B, and ``m*_axi_wlast`` through the whole run.
+       beat, ``s*_axi_bresp`` until its first B, and ``m*_axi_wlast`` through the whole run,
+       which issues no W beat downstream.
        Every other check passes. The addresses were taken in cycle 5 after reset and the
        register read in cycle 4.
    * - reset from X, ``qreq_n`` low
