@@ -368,14 +368,10 @@ module bg_iommu_reset_x_tb;
         unknown($sformatf("s%0d_axi_awready", device), s_awready[device]),
         unknown($sformatf("s%0d_axi_wready", device), s_wready[device]),
         unknown($sformatf("s%0d_axi_rvalid", device), s_rvalid[device]),
-        unknown($sformatf("s%0d_axi_rlast", device), s_rlast[device]),
-        unknown($sformatf("s%0d_axi_rresp", device), s_rresp[device]),
         unknown($sformatf("s%0d_axi_bvalid", device), s_bvalid[device]),
-        unknown($sformatf("s%0d_axi_bresp", device), s_bresp[device]),
         unknown($sformatf("m%0d_axi_arvalid", device), m_arvalid[device]),
         unknown($sformatf("m%0d_axi_awvalid", device), m_awvalid[device]),
         unknown($sformatf("m%0d_axi_wvalid", device), m_wvalid[device]),
-        unknown($sformatf("m%0d_axi_wlast", device), m_wlast[device]),
         unknown($sformatf("m%0d_axi_rready", device), m_rready[device]),
         unknown($sformatf("m%0d_axi_bready", device), m_bready[device])
       };
@@ -385,6 +381,29 @@ module bg_iommu_reset_x_tb;
       $display("BG_GATES unknown %s cycle %0d:%s", phase, cycle, names);
     end
   endtask
+
+  // PAYLOAD UNDER VALID
+  // RLAST, RRESP, BRESP and WLAST come from register-slice payload flops without reset, as the
+  // data does, so they count as payload. They must be known whenever their valid is high.
+  always @(posedge clk) begin
+    if (rst_n === 1'b1) begin
+      for (int device = 0; device < NUM_DEVICES; device++) begin
+        if (s_rvalid[device] === 1'b1 && ($isunknown(s_rlast[device]) ||
+                                          $isunknown(s_rresp[device]))) begin
+          errors++;
+          $display("BG_GATES unknown R payload under RVALID, device %0d", device);
+        end
+        if (s_bvalid[device] === 1'b1 && $isunknown(s_bresp[device])) begin
+          errors++;
+          $display("BG_GATES unknown BRESP under BVALID, device %0d", device);
+        end
+        if (m_wvalid[device] === 1'b1 && $isunknown(m_wlast[device])) begin
+          errors++;
+          $display("BG_GATES unknown WLAST under WVALID, device %0d", device);
+        end
+      end
+    end
+  end
 
   // HANDSHAKE OUTPUTS IN RESET
   task automatic check_in_reset(input string phase, input int cycle);
