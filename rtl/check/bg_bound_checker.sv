@@ -3,6 +3,7 @@ module bg_bound_checker
   import bg_pkg::*;
 #(
     parameter int unsigned NUM_WALKERS = 2,
+    parameter bit WALKER_PER_HART = 1'b0,  // walker d serves only the ports of hart d
     localparam int unsigned WALKER_INDEX_WIDTH = (NUM_WALKERS > 1) ? $clog2(NUM_WALKERS) : 1
 ) (
     input logic clk,
@@ -57,9 +58,25 @@ module bg_bound_checker
   localparam int unsigned FRESH_BOUND = 12;
   localparam int unsigned QUEUE_STARTS = 3;
   localparam int unsigned FREE_TOTAL = 51;
-  localparam int unsigned FILL_BOUND = 188;
-  localparam int unsigned RESPONSE_BOUND = 568;
   localparam int unsigned OTHER_INSTALLS = 2 * (NUM_WALKERS - 1);
+
+  // Queued stage with the walkers tied to the harts, as in the IOMMU. A slot of hart d waits for
+  // walker d only, and only the other slots of hart d are queued ahead of it (the tie and the
+  // queue count of the miss tracker, proved by miss_tracker_tied). Those slots are the ports of
+  // the one-walker job with the other hart's slots never starting, so its argument holds per
+  // hart: each start on walker d while the slot is queued belongs to one slot ahead, and the
+  // free cycles fall in one retry round per slot of the hart.
+  localparam int unsigned PORTS_PER_HART = NUM_PORTS / NUM_HARTS;
+  localparam int unsigned TIED_QUEUE_STARTS = PORTS_PER_HART - 1;
+  localparam int unsigned TIED_FREE_TOTAL = PORTS_PER_HART * (GRANT_BOUND + OTHER_INSTALLS + 3) - 1;
+
+  // Fill window and response bound of port_bound. Tied, the fill comes within the two-walker
+  // stage limits of 15 cycles fresh, 30 free while queued, 21 of fences and 10 attached, plus at
+  // most two walks on walker d (the one in flight when the slot queued and one start), each 10 +
+  // 17 = 27 cycles from start to release. That is 130 cycles, so the port answers within 3 x 129
+  // + 4 = 391 cycles. Untied, both builds keep the one-walker figures, which are the looser.
+  localparam int unsigned FILL_BOUND = WALKER_PER_HART ? 129 : 188;
+  localparam int unsigned RESPONSE_BOUND = 3 * FILL_BOUND + 4;
 
   // Queued stage of the two-walker job. Walk starts do not depend on timing. The free cycles
   // take at most four retry rounds, each the grant wait of a_grant_bound and three slot cycles,
@@ -274,6 +291,39 @@ module bg_bound_checker
       assert property (@(posedge clk) disable iff (!rst_n || ($time == 0))
           queued[port] && walker_free && !fence_running |->
           int'(free_total_q[port]) <= FREE_TOTAL);
+    end
+  end else if (WALKER_PER_HART) begin : g_queue_tied
+    logic [NUM_PORTS-1:0] own_free;
+    logic [NUM_PORTS-1:0] own_start;
+    age_t [NUM_PORTS-1:0] queue_starts_q;
+    age_t [NUM_PORTS-1:0] free_total_q;
+
+    for (genvar port = 0; port < NUM_PORTS; port++) begin : g_own
+      assign own_free[port]  = !walk_busy[port/PORTS_PER_HART];
+      assign own_start[port] = walk_start[port/PORTS_PER_HART];
+    end
+
+    always_ff @(posedge clk) begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (!rst_n || !queued[port] || accept_any) begin
+          queue_starts_q[port] <= '0;
+          free_total_q[port]   <= '0;
+        end else begin
+          if (own_start[port]) queue_starts_q[port] <= older(queue_starts_q[port]);
+          if (own_free[port] && !fence_running) free_total_q[port] <= older(free_total_q[port]);
+        end
+      end
+    end
+
+    for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
+      a_tied_queue_starts_bound :
+      assert property (@(posedge clk) disable iff (!rst_n || ($time == 0))
+          queued[port] |-> int'(queue_starts_q[port]) <= TIED_QUEUE_STARTS);
+
+      a_tied_free_total_bound :
+      assert property (@(posedge clk) disable iff (!rst_n || ($time == 0))
+          queued[port] && own_free[port] && !fence_running |->
+          int'(free_total_q[port]) <= TIED_FREE_TOTAL);
     end
   end else if (NUM_WALKERS == 2) begin : g_queue_walkers
     logic                 walker_free;
