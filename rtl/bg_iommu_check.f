@@ -44,3 +44,5 @@ rtl/iommu/check/bg_iommu_order_checker.sv
 rtl/iommu/check/bg_iommu_order_bind.sv
 rtl/iommu/check/bg_iommu_write_order_checker.sv
 rtl/iommu/check/bg_iommu_write_order_bind.sv
+rtl/iommu/check/bg_iommu_cover.sv
+rtl/iommu/check/bg_iommu_cover_bind.sv
