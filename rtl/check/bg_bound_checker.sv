@@ -61,11 +61,11 @@ module bg_bound_checker
   localparam int unsigned OTHER_INSTALLS = 2 * (NUM_WALKERS - 1);
 
   // Queued stage with the walkers tied to the harts, as in the IOMMU. A slot of hart d waits for
-  // walker d only, and only the other slots of hart d are queued ahead of it (the tie and the
-  // queue count of the miss tracker, proved by miss_tracker_tied). Those slots are the ports of
-  // the one-walker job with the other hart's slots never starting, so its argument holds per
-  // hart: each start on walker d while the slot is queued belongs to one slot ahead, and the
-  // free cycles fall in one retry round per slot of the hart.
+  // walker d only, and only the other slots of hart d can be queued ahead of it (miss_tracker_tied
+  // proves the tie, and the miss tracker counts only slots of one hart as queued ahead). Those
+  // slots are the ports of the one-walker job with the other hart's slots never starting, so its
+  // argument holds per hart: each start on walker d while the slot is queued belongs to one slot
+  // ahead, and the free cycles fall in one retry round per slot of the hart.
   localparam int unsigned PORTS_PER_HART = NUM_PORTS / NUM_HARTS;
   localparam int unsigned TIED_QUEUE_STARTS = PORTS_PER_HART - 1;
   localparam int unsigned TIED_FREE_TOTAL = PORTS_PER_HART * (GRANT_BOUND + OTHER_INSTALLS + 3) - 1;
@@ -74,7 +74,7 @@ module bg_bound_checker
   // stage limits of 15 cycles fresh, 30 free while queued, 21 of fences and 10 attached, plus at
   // most two walks on walker d (the one in flight when the slot queued and one start), each 10 +
   // 17 = 27 cycles from start to release. That is 130 cycles, so the port answers within 3 x 129
-  // + 4 = 391 cycles. Untied, both builds keep the one-walker figures, which are the looser.
+  // + 4 = 391 cycles. Untied, both builds keep the one-walker figures, the looser ones.
   localparam int unsigned FILL_BOUND = WALKER_PER_HART ? 129 : 188;
   localparam int unsigned RESPONSE_BOUND = 3 * FILL_BOUND + 4;
 
