@@ -32,3 +32,9 @@ def test_qchannel(build, testcase):
                                                   builds=("iommu",)))
 def test_reset(build, testcase):
     run_iommu("iommu_reset_tests", testcase)
+
+
+@pytest.mark.parametrize("build, testcase", cases("iommu_activity_tests", ["IdleActivityTest"],
+                                                  builds=("iommu",)))
+def test_activity(build, testcase):
+    run_iommu("iommu_activity_tests", testcase)
