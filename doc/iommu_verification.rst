@@ -133,9 +133,10 @@ prints its figures as ``METRIC`` lines.
        followed by a command of a random form, mode changes, responses reordered and read
        beats interleaved downstream, on fixed seeds
 
-Commands, Q-Channel and reset are tested in ``dv/iommu/command_tests.py``,
-``dv/iommu/iommu_qchannel_tests.py`` and ``dv/iommu/iommu_reset_tests.py``, run by
-``dv/iommu/test_iommu_control.py`` with their settings in ``dv/tests/cases/iommu_control.json``.
+Commands, Q-Channel, reset and idle activity are tested in ``dv/iommu/command_tests.py``,
+``dv/iommu/iommu_qchannel_tests.py``, ``dv/iommu/iommu_reset_tests.py`` and
+``dv/iommu/iommu_activity_tests.py``, run by ``dv/iommu/test_iommu_control.py`` with their
+settings in ``dv/tests/cases/iommu_control.json``.
 
 .. list-table::
    :header-rows: 1
@@ -166,12 +167,15 @@ Commands, Q-Channel and reset are tested in ``dv/iommu/command_tests.py``,
      - resets under traffic with walks, downstream transactions and a command open,
        handshakes presented in the first reset cycle, and an access in the first cycle after
        reset ends
+   * - ``IdleActivityTest``
+     - no SRAM, walker, walk-cache or PTE read enable high or toggling in 1,000 idle cycles
+       after traffic, a fault and a command (see Idle activity)
 
 Checkers and proofs
 -------------------
 
 Every top-level simulation binds these checkers (``rtl/bg_iommu_check.f``) besides each
-unit's own:
+IOMMU unit's own and the translation core's (see Translation core checkers):
 
 - ``bg_axi_checker`` on all five AXI interfaces: handshake outputs low in reset, valid and
   payload stable until ready, W count against AWLEN with W allowed ahead of AW, B only after
@@ -229,6 +233,176 @@ hold, a take in cycle D left out of the old count, an error B before the dropped
 dropped beats forwarded) each failed a channel proof. Removing the response unit's own
 wait for the end of a downstream burst did not, because the address channel never hands
 an error off while a read of its channel is issued.
+
+Translation core checkers
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The IOMMU check list also binds the translation block's checkers (see Bluegrass-TLB
+verification), so they run on the IOMMU's instances of the core units in every top-level
+simulation:
+
+- the unit checkers ``bg_port_checker`` and ``bg_utlb_checker`` on each of the four ports,
+  ``bg_miss_tracker_checker`` with ``WALKER_PER_HART`` set, ``bg_stlb_checker``,
+  ``bg_walk_cache_checker``, ``bg_ptw_checker`` on both walkers, ``bg_axi_rd_checker`` on the
+  PTE port, ``bg_fence_checker`` and ``bg_qchannel_checker``. They hold the no multi-hit and
+  fence order properties of the micro-TLBs, the shared TLB and the walk cache.
+- ``bg_bound_checker`` (``u_bound_checker``), the concurrent twins of the response-bound jobs,
+  on the core's own request and response handshakes and the PTE port.
+- ``bg_activity_checker`` (``u_activity_checker``), which asserts that the shared-TLB SRAM
+  enables, the walker clock-gate enables, the walk-cache probe and install and the PTE ARVALID
+  stay low while the core is idle or the block is stopped.
+- ``bg_cover`` (``u_cover``), the core's cover points. Commands use the first fence port only,
+  so the 16 points of the second one and ``cp_fence_both_harts`` cannot be hit here.
+
+The IOMMU has two walkers, as the large build does, so every limit that does not depend on
+the tie of walkers to devices is the large build's. The miss tracker runs with
+``WALKER_PER_HART`` set, and the twins of its queued stage and the fill window do depend on
+it. The bound checker takes the parameter and uses these figures in the tied mode:
+
+- A queued slot of device d waits for walker d only, and only the device's other slot can be
+  queued ahead of it (``miss_tracker_tied`` proves the tie, and the miss tracker counts only
+  the slots of the same device as queued ahead). This is the
+  one-walker job with two active ports, so walker d starts at most one walk while the slot is
+  queued, and the cycles with walker d free and no fence running fall in at most two retry
+  rounds. A round is the two-walker grant wait of 13 cycles and the ``SLOT_WAIT`` and
+  ``SLOT_LOOKUP`` cycles, 15 cycles, so the limit is 30 cycles.
+- With the two-walker stage limits, the fill comes within 15 + 30 + 21 + 2 x 27 + 10 = 130
+  cycles: the fresh stage, the free cycles, fences, two walks on walker d (the one in flight
+  when the slot queued and one start, each 10 + 17 cycles from start to release) and the
+  attached stage. The port then answers within 3 x 129 + 4 = 391 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Twin
+     - Tied limit
+   * - ``a_tied_queue_starts_bound``
+     - 1 start on walker d while the slot is queued
+   * - ``a_tied_free_total_bound``
+     - 30 cycles with walker d free and no fence running while queued
+   * - ``a_response_bound``
+     - 391 cycles for the head request, fill waits past 130 cycles left out
+
+These tied figures rest on an argument over the proved two-walker limits. No bound job runs
+with the walkers tied. With the start limit set to 0 in a scratch copy,
+``a_tied_queue_starts_bound`` fired in ``RandomTest``, and with the free-cycle limit set to 0,
+``a_tied_free_total_bound`` fired in ``MissTogetherTest`` and ``RandomTest``. With a scratch
+copy of the walker that opened its clock gate once every 1,024 cycles, ``a_idle_enables_low``
+fired in ``IdleActivityTest``.
+
+Cover points
+~~~~~~~~~~~~
+
+``bg_iommu_cover`` is bound into ``bg_iommu_top`` as ``u_iommu_cover`` and reads the units
+through the bind's connections. Its points are ``cover property`` statements, which Verilator
+counts as user coverage (``--coverage-user``). Channels are named ``display_ar``,
+``display_aw``, ``camera_ar`` and ``camera_aw``, and devices ``display`` and ``camera``. Cycle
+D is the cycle of the core's ``fence_done`` for a command.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Points
+     - Hit when
+   * - ``cp_<channel>_fault_<cause>`` (20)
+     - the channel writes a fault record with that cause: 256, 260, 1, 5, 12 and 13 on each AR
+       channel (1 and 12 with ARPROT[2] set), 256, 260, 7 and 15 on each AW channel
+   * - ``cp_<channel>_queue_full``
+     - the output queue holds two entries
+   * - ``cp_<channel>_field_full``
+     - the field FIFO holds two entries
+   * - ``cp_<channel>_bypass_stalled``
+     - AxVALID is driven from the core's response flops and AxREADY is low
+   * - ``cp_<channel>_error_behind_issued``
+     - an error entry at the head of the output queue waits for issued transactions of its
+       channel
+   * - ``cp_error_read_burst``
+     - a read error of more than one beat is handed to the response unit
+   * - ``cp_<device>_w_before_aw``
+     - WVALID is presented while no AW owes beats
+   * - ``cp_<device>_w_before_translation``
+     - WVALID is presented while its AW is accepted but not yet translated
+   * - ``cp_<device>_w_drop_behind_head``
+     - a W beat is dropped while a translated AW heads the AW output queue, so the error AW is
+       still behind it
+   * - ``cp_<device>_w_drop_at_head``
+     - a W beat is dropped while an error AW heads the AW output queue
+   * - ``cp_<device>_w_ahead_of_aw``
+     - downstream WVALID is high while the downstream AW waits for AWREADY
+   * - ``cp_command_boundary_core``
+     - a channel takes a translation from the core in cycle D
+   * - ``cp_command_boundary_queued``
+     - a translation waits in an output queue in cycle D
+   * - ``cp_command_boundary_presented``
+     - a downstream AxVALID waits for AxREADY in cycle D
+   * - ``cp_command_boundary_outstanding``
+     - a transaction is outstanding downstream in cycle D
+   * - ``cp_command_newer_held``
+     - a translation taken after cycle D is held at the head of its output queue
+   * - ``cp_command_while_busy``
+     - CMD is written while a command runs
+   * - ``cp_fq_arrival_at_pop``
+     - a record arrives in the cycle of a pop of a valid head
+   * - ``cp_fq_arrivals_several``, ``cp_fq_arrivals_all``
+     - two or more, or all four, channels write a record in one cycle
+   * - ``cp_fq_overflow``
+     - a record is dropped by a full queue
+   * - ``cp_qdeny_<cause>`` (9)
+     - QDENY rises after a decision taken with that cause of busy: ``read_open``,
+       ``write_open``, ``w_owed``, ``walk`` (a walker busy), ``command``, ``presented`` (an
+       address, a W beat or PSEL), ``core_port`` (a core port queue not empty), ``stlb`` (the
+       shared TLB busy) or ``fence`` (the ordering engine not idle)
+   * - ``cp_reset_walk``, ``cp_reset_downstream``, ``cp_reset_w_burst``, ``cp_reset_command``
+     - ``rst_n`` falls while a walker is busy, a transaction is outstanding downstream, W beats
+       are owed or a command runs
+   * - ``cp_reset_presented``
+     - something is presented in the first reset cycle
+   * - ``cp_reset_first_access``
+     - something is presented in the first cycle after reset
+
+``make coverage`` does not yet build the IOMMU, so the hit counts of these points are not
+recorded here.
+
+Idle activity
+-------------
+
+``IdleActivityTest`` checks the idle rule of the interface, that with all channels idle no
+SRAM, walker or probe enable toggles. Both devices are set up as in the command tests, with
+four pages each. The test walks and then hits every page with a 4-beat read and a 2-beat
+write on each device, makes one page fault on the camera AR channel, and runs a PSCID command
+while both devices stream 8-beat reads. Once every transaction is answered, the fault queue is
+read and STATUS shows no command and neither device busy. The test then waits 20 cycles, since
+the last install may follow the last response, and holds every channel and the register port
+idle for 1,000 cycles.
+
+In every cycle of that window it samples these nets of ``bg_iommu_top``:
+
+- the SRAM wrapper's enable and write enable (``u_stlb.u_sram``),
+- the clock-gate enable of both walkers (``g_walker[i].u_ptw.u_clock_gate``),
+- the walk-cache probe valid and the walk-cache install valid of both walkers,
+- ``pte_axi_arvalid``.
+
+Each of them must have been high during the traffic, which shows that the testbench samples
+live nets. The test prints the toggles and high cycles in the window as ``METRIC`` lines and
+fails on any. Each device then reads once more, which shows that the block still translates.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+   * - idle cycles watched
+     - at least 1,000
+     - 1,000
+   * - toggles of a watched net in the window
+     - 0
+     - 0
+   * - cycles with a watched net high in the window
+     - 0
+     - 0
+
+The figures are from ``make test-iommu`` at ``JOBS=2``.
 
 Targets
 -------
