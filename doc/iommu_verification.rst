@@ -393,7 +393,7 @@ fails on any. Each device then reads once more, which shows that the block still
      - Target
      - Measured
    * - idle cycles watched
-     - at least 1,000
+     - none
      - 1,000
    * - toggles of a watched net in the window
      - 0
