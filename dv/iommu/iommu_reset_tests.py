@@ -107,25 +107,38 @@ async def present_in_first_reset_cycle(env: IommuEnv) -> int:
     return cycle
 
 
+async def reach_cycle(env: IommuEnv, cycle: int):
+    """Return in the ReadWrite phase of the edge that starts `cycle`.
+
+    The monitor counts cycles on the same edge, so the count is read only after every
+    coroutine woken by the edge has run. Reading it straight after the edge can see the
+    previous cycle and slip the caller by one."""
+    while True:
+        await RisingEdge(env.dut.clk)
+        await ReadWrite()
+        if env.cycle >= cycle:
+            return
+
+
 async def present_first_cycle_read(env: IommuEnv, end: int, vaddr: int, ident: int) -> int:
     """Hold an upstream AR from the first cycle after reset until ARREADY; returns the
     cycle of the handshake."""
     dut = env.dut
-    while env.cycle < end:
-        await RisingEdge(dut.clk)
+    await reach_cycle(env, end)
     clear_sources(env)
     fields = {"arid": ident, "araddr": vaddr, "arlen": 1, "arsize": 3, "arburst": 1,
               "arlock": 0, "arcache": 0b0010, "arprot": 0b010, "arqos": 0}
     for attempt in range(50):
         # The master's own source clears ARVALID once at its first edge out of reset, so
         # the value is written again after it.
-        await ReadWrite()
+        if attempt > 0:
+            await ReadWrite()
         for name, value in fields.items():
             getattr(dut, f"s0_axi_{name}").value = value
         dut.s0_axi_arvalid.value = 1
         if attempt == 0:
             await FallingEdge(dut.clk)
-            if not int(dut.rst_n.value) or env.reset_ends[-1] != end:
+            if not int(dut.rst_n.value) or env.reset_ends[-1] != end or env.cycle != end:
                 raise AssertionError(f"first access not in the first cycle after the reset "
                                      f"ending in cycle {end}")
         await RisingEdge(dut.clk)
@@ -141,9 +154,10 @@ async def read_in_first_cycle(env: IommuEnv, end: int, address: int) -> tuple:
     """APB read whose setup phase is the first cycle after reset; returns (data, cycles
     of the access phase)."""
     dut = env.dut
-    while env.cycle < end:
-        await RisingEdge(dut.clk)
-    await ReadWrite()
+    await reach_cycle(env, end)
+    if env.cycle != end:
+        raise AssertionError(f"register read not in the first cycle after the reset ending in "
+                             f"cycle {end}")
     dut.paddr.value = address
     dut.pwrite.value = 0
     dut.psel.value = 1
