@@ -32,7 +32,7 @@ FORMAL_TARGETS := $(addprefix formal-,$(PROOFS))
 
 .PHONY: all lint elab test coverage soak formal formal-extra synth pnr model qemu mutants
 .PHONY: lint-iommu elab-iommu test-iommu
-.PHONY: mutants-top clean
+.PHONY: mutants-top mutants-top-iommu clean
 .PHONY: $(LINT_TARGETS) $(ELAB_TARGETS) $(SYNTH_TARGETS) $(PNR_TARGETS) $(MODEL_TARGETS)
 .PHONY: $(FORMAL_TARGETS)
 .PHONY: gates $(GATES_TARGETS)
@@ -116,8 +116,19 @@ mutants:
 	$(PYTHON) scripts/mutants.py run-all --scope unit --jobs $(MUTANT_JOBS)
 	$(PYTHON) scripts/mutants.py --block iommu run-all --scope unit --jobs $(MUTANT_JOBS)
 
+# Every IOMMU row runs against the IOMMU's top-level tests as well. Both parts run before the
+# target fails, so one part's survivor does not hide the other's results.
+MUTANTS_TOP_IOMMU = $(PYTHON) scripts/mutants.py --block iommu run-all --scope top \
+  --jobs $(MUTANT_JOBS) --timeout 900
+
 mutants-top:
-	$(PYTHON) scripts/mutants.py run-all --scope top --jobs $(MUTANT_JOBS)
+	status=0; \
+	$(PYTHON) scripts/mutants.py run-all --scope top --jobs $(MUTANT_JOBS) || status=$$?; \
+	$(MUTANTS_TOP_IOMMU) || status=$$?; \
+	exit $$status
+
+mutants-top-iommu:
+	$(MUTANTS_TOP_IOMMU)
 
 # PROTOCOL MODELS
 # A model that does not finish within five minutes counts as a failure.

@@ -9,6 +9,7 @@ import shutil
 import subprocess
 import sys
 from pathlib import Path
+from xml.etree import ElementTree
 
 ROOT = Path(__file__).resolve().parents[1]
 # Each block has its own table of 30 rows, drawn over its own units.
@@ -28,12 +29,31 @@ BLOCKS = {
         "builds": [("bg_iommu_top", "rtl/bg_iommu.f")],
         "seed": "bluegrass-iommu",
         "proofs": "iommu_equiv_",
+        # Outside CI every row also runs against the top-level tests, quick and broad ones
+        # first, and the first failing test ends the row.
+        "top_tests": [
+            "dv/iommu/test_iommu.py::test_iommu[iommu-StreamingTest]",
+            "dv/iommu/test_iommu.py::test_iommu[iommu-FaultTest]",
+            "dv/iommu/test_iommu.py::test_iommu[iommu-WriteOrderTest]",
+            "dv/iommu/test_iommu.py::test_iommu[iommu-LatencyTest]",
+            "dv/iommu/test_iommu.py::test_iommu[iommu-MissTogetherTest]",
+            "dv/iommu/test_iommu_control.py::test_command[iommu-CommandFormsTest]",
+            "dv/iommu/test_iommu_control.py::test_command[iommu-CommandBusyTest]",
+            "dv/iommu/test_iommu_control.py::test_command[iommu-CommandDrainTest]",
+            "dv/iommu/test_iommu_control.py::test_command[iommu-OrderingCounterexampleTest]",
+            "dv/iommu/test_iommu_control.py::test_qchannel[iommu-QChannelTest]",
+            "dv/iommu/test_iommu_control.py::test_reset[iommu-ResetTest]",
+            "dv/iommu/test_iommu.py::test_iommu[iommu-ContextChangeTest]",
+            "dv/iommu/test_iommu_control.py::test_command[iommu-RemapTest]",
+            "dv/iommu/test_iommu.py::test_iommu[iommu-RandomTest]",
+        ],
     },
 }
 BLOCK = BLOCKS["tlb"]
 TABLE = BLOCK["table"]
 WORK = BLOCK["work"]
 COLUMNS = ["id", "file", "line", "kind", "operator", "old", "new", "test", "status"]
+TOP_COLUMNS = ["top_test", "top_status"]  # outcome against the top-level tests
 
 # Interfaces, wiring and the RAM, clock-gate and synchronizer wrappers hold no unit logic.
 SKIPPED_FILES = {
@@ -232,7 +252,8 @@ def read_table():
 def write_table(rows):
     TABLE.parent.mkdir(parents=True, exist_ok=True)
     with TABLE.open("w", newline="") as stream:
-        writer = csv.DictWriter(stream, fieldnames=COLUMNS, lineterminator="\n")
+        columns = COLUMNS + (TOP_COLUMNS if "top_tests" in BLOCK else [])
+        writer = csv.DictWriter(stream, fieldnames=columns, lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
 
@@ -311,8 +332,10 @@ def builds(tree):
     return True
 
 
-def run_test(tree, test, timeout, log):
-    command = [sys.executable, "-m", "pytest", "-x", "-p", "no:cacheprovider", test]
+def run_test(tree, tests, timeout, log):
+    report = log.with_suffix(".xml")
+    command = [sys.executable, "-m", "pytest", "-x", "-p", "no:cacheprovider",
+               f"--junitxml={report}", *tests]
     with log.open("w") as stream:
         try:
             result = subprocess.run(command, cwd=tree, stdout=stream, stderr=subprocess.STDOUT,
@@ -326,6 +349,36 @@ def run_test(tree, test, timeout, log):
     return f"error {result.returncode}"
 
 
+def failed_test(tests, log):
+    for case in ElementTree.parse(log.with_suffix(".xml")).iter("testcase"):
+        if case.find("failure") is not None or case.find("error") is not None:
+            return next(test for test in tests if test.endswith(f"::{case.get('name')}"))
+    return ""
+
+
+def kill_cause(tree, log):
+    """How a failed top-level run failed, or None for a failure that is no kill."""
+    # The bound checkers stop Verilator, so cocotb sees only a simulation that ended early.
+    text = log.read_text(errors="replace")
+    assertion = re.search(r"Assertion failed in \w+\.([\w.\[\]]+)", text)
+    if assertion:
+        return f"assertion {assertion.group(1)}"
+
+    for results in tree.glob("build/**/results.xml"):
+        for failure in ElementTree.parse(results).iter("failure"):
+            kind = failure.get("type")
+            lines = failure.get("message", "").splitlines() or [""]
+            if kind == "SimTimeoutError":
+                return "watchdog: simulated-time limit of the test"
+            if kind != "AssertionError":
+                return None
+            if re.search(r"\d+ errors, first ones:", lines[0]) and len(lines) > 1:
+                first = lines[1].strip()
+                return ("watchdog: " if "not answered after" in first else "scoreboard: ") + first
+            return f"test check: {lines[0]}"
+    return None
+
+
 def find_line(lines, number, old):
     # A line that moved since the draw is still found if its text is unique in the file.
     if number <= len(lines) and lines[number - 1] == old:
@@ -334,10 +387,11 @@ def find_line(lines, number, old):
     return matches[0] if len(matches) == 1 else None
 
 
-def run_mutant(row, timeout, keep):
+def run_mutant(row, tests, timeout, keep, top):
     tree = WORK / row["id"]
-    if not row["test"]:
-        return "no-test"
+    if not tests:
+        return "no-test", ""
+    test = ""
     copy_tree(tree)
     target = tree / row["file"]
     lines = target.read_text().split("\n")
@@ -352,34 +406,46 @@ def run_mutant(row, timeout, keep):
         else:
             # Only a failing test kills. A wall-clock time-out is not a kill, but a
             # testbench watchdog that stops the run fails the test and does count.
-            outcome = run_test(tree, row["test"], timeout, WORK / f"{row['id']}.log")
+            log = WORK / f"{row['id']}.log"
+            outcome = run_test(tree, tests, timeout, log)
             status = {"failed": "killed", "passed": "survived"}.get(outcome, outcome)
-    if not keep and status in ("killed", "survived"):
+            if outcome == "failed" and top:
+                test = failed_test(tests, log)
+                cause = kill_cause(tree, log)
+                status = f"killed by {cause}" if cause else "failed, not a kill"
+    if not keep and status.startswith(("killed", "survived")):
         shutil.rmtree(tree)
-    return status
+    return status, test
 
 
-def baseline(tests, timeout):
+def baseline(test_lists, timeout):
     tree = WORK / "base"
     copy_tree(tree)
     results = {}
-    for index, test in enumerate(sorted(tests)):
-        results[test] = run_test(tree, test, timeout, WORK / f"base-{index}.log")
+    for index, tests in enumerate(sorted(test_lists)):
+        results[tests] = run_test(tree, list(tests), timeout, WORK / f"base-{index}.log")
     return results
 
 
-def run_rows(rows, timeout, jobs, keep, record):
+def run_rows(rows, timeout, jobs, keep, record, top=False):
     WORK.mkdir(parents=True, exist_ok=True)
     waived = [row for row in rows if row["status"].startswith("waived")]
     equivalent = [row for row in rows if row["status"].startswith("equivalent")]
     active = [row for row in rows if row not in waived and row not in equivalent]
+    tests = {row["id"]: tuple(BLOCK["top_tests"]) if top else (row["test"],) if row["test"] else ()
+             for row in rows}
 
-    clean = baseline({row["test"] for row in active if row["test"]}, timeout)
+    # Against the top-level tests the waived rows run too, to see whether a port shows them.
+    if top:
+        active, equivalent = rows, []
+
+    clean = baseline({tests[row["id"]] for row in active if tests[row["id"]]}, timeout)
     results = {}
+    failing = {}
     ready = []
     for row in active:
-        if row["test"] and clean[row["test"]] != "passed":
-            results[row["id"]] = f"base-{clean[row['test']]}"
+        if tests[row["id"]] and clean[tests[row["id"]]] != "passed":
+            results[row["id"]] = f"base-{clean[tests[row['id']]]}"
         else:
             ready.append(row)
 
@@ -387,36 +453,44 @@ def run_rows(rows, timeout, jobs, keep, record):
     # the RTL cannot leave a live mutant marked equivalent.
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs + len(equivalent)) as pool:
         proofs = {pool.submit(prove, row, jobs): row["id"] for row in equivalent}
-        futures = {pool.submit(run_mutant, row, timeout, keep): row["id"] for row in ready}
+        futures = {pool.submit(run_mutant, row, list(tests[row["id"]]), timeout, keep, top):
+                   row["id"] for row in ready}
         for future in concurrent.futures.as_completed(futures):
-            results[futures[future]] = future.result()
+            results[futures[future]], failing[futures[future]] = future.result()
         proved = {proofs[future]: future.result() for future in proofs}
 
-    with (WORK / "results.csv").open("w", newline="") as stream:
+    with (WORK / ("results-top.csv" if top else "results.csv")).open("w", newline="") as stream:
         writer = csv.writer(stream, lineterminator="\n")
         writer.writerow(["id", "file", "line", "test", "result"])
         for row in rows:
             result = results.get(row["id"], row["status"])
             if row["id"] in proved:
                 result = "equivalent" if proved[row["id"]] else "not proved"
-            writer.writerow([row["id"], row["file"], row["line"], row["test"], result])
-            print(f"{row['id']:>4} {row['file']}:{row['line']} {result}")
+            test = failing.get(row["id"], "") if top else row["test"]
+            writer.writerow([row["id"], row["file"], row["line"], test, result])
+            print(f"{row['id']:>4} {row['file']}:{row['line']} {test} {result}")
 
     if record:
         table = read_table()
         for row in table:
-            if row["id"] in results:
+            if row["id"] in results and top:
+                row["top_test"], row["top_status"] = failing.get(row["id"], ""), results[row["id"]]
+            elif row["id"] in results:
                 row["status"] = results[row["id"]]
         write_table(table)
 
-    killed = sum(1 for result in results.values() if result == "killed")
+    killed = {key for key, result in results.items() if result.startswith("killed")}
+    waived_survivors = {row["id"] for row in waived if results.get(row["id"]) == "survived"}
     equal = sum(proved.values())
-    print(f"{killed} killed, {len(results) - killed} not killed, {equal} proved equivalent, "
+    print(f"{len(killed)} killed, {len(results) - len(killed)} not killed "
+          f"({len(waived_survivors)} of them waived), {equal} proved equivalent, "
           f"{len(proved) - equal} not proved, {len(waived)} waived")
-    return killed == len(results) and equal == len(proved)
+    return len(killed | waived_survivors) == len(results) and equal == len(proved)
 
 
 def in_scope(row, scope):
+    if scope == "top" and "top_tests" in BLOCK:
+        return True
     top_level = row["test"].startswith(("dv/top/", "dv/iommu/test_"))
     return top_level if scope == "top" else not top_level
 
@@ -467,6 +541,7 @@ def main():
         command = commands.add_parser(name)
         if name == "run":
             command.add_argument("ids", nargs="+")
+            command.add_argument("--top", action="store_true")
         else:
             # Rows caught by a unit testbench run in CI. Rows that need a top-level test run
             # outside it, because they take most of the time on a two-core machine.
@@ -503,7 +578,10 @@ def main():
         rows = [row for row in rows if row["id"] in arguments.ids]
     elif arguments.scope != "all":
         rows = [row for row in rows if in_scope(row, arguments.scope)]
-    if not run_rows(rows, arguments.timeout, arguments.jobs, arguments.keep, arguments.record):
+    top = "top_tests" in BLOCK and (arguments.top if arguments.command == "run"
+                                    else arguments.scope == "top")
+    if not run_rows(rows, arguments.timeout, arguments.jobs, arguments.keep, arguments.record,
+                    top):
         sys.exit(1)
 
 
