@@ -374,7 +374,8 @@ def kill_cause(tree, log):
                 return None
             if re.search(r"\d+ errors, first ones:", lines[0]) and len(lines) > 1:
                 first = lines[1].strip()
-                return ("watchdog: " if "not answered after" in first else "scoreboard: ") + first
+                watchdog = re.search(r"\b(not|no|still)\b.*\b(after|within) \d+ cycles", first)
+                return ("watchdog: " if watchdog else "scoreboard: ") + first
             return f"test check: {lines[0]}"
     return None
 
