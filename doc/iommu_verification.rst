@@ -299,3 +299,201 @@ What the tests leave out:
 - The random test changes leaf PTEs only, and the model's one-image walk relies on it.
 - An overflowed fault queue drops records that the random test then cannot check (3 rounds of
   36).
+
+Mutants
+-------
+
+The IOMMU's mutant table (``dv/mutants/iommu_mutants.csv``) lists deliberate test bugs. Each of
+its 30 rows is a one-line fault drawn over the IOMMU's units (15 in control logic and 15 in
+data) and planted in a copy of the RTL, never in the product. Each row names the unit
+testbench that catches it, and ``make mutants`` runs those in CI. The table records 28 rows
+killed there and rows 20 and 28 waived, as reset values that are never read.
+
+Outside CI, ``make mutants-top-iommu`` (which ``make mutants-top`` also runs) applies every
+row, the waived ones included, to a copy and runs the 14 top-level tests on it until one
+fails. They run in this order, quick and broad ones first: ``StreamingTest``, ``FaultTest``,
+``WriteOrderTest``, ``LatencyTest``, ``MissTogetherTest``, ``CommandFormsTest``,
+``CommandBusyTest``, ``CommandDrainTest``, ``OrderingCounterexampleTest``, ``QChannelTest``,
+``ResetTest``, ``ContextChangeTest``, ``RemapTest`` and ``RandomTest``.
+
+A row is killed only by a failing test, that is by an assertion of a bound checker, a
+scoreboard or register mismatch, or the testbench's watchdog (a transaction or command not
+answered within its cycle limit). A build error or a wall-clock time-out of 900 s is no kill,
+and any other failure is recorded as it is. The unmutated copy passed all 14 tests first. The
+outcome is kept beside the unit result, in the table's ``top_test`` and ``top_status``
+columns.
+
+We ran all 30 rows once on the RTL of this commit, two at a time on a shared eight-core
+machine, in 26 minutes. Row 24 was then run alone once more, after command time-outs were
+counted as watchdog kills rather than scoreboard mismatches, and failed with the same test
+and message. No row hit a build error or a time-out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Outcome
+     - Rows
+   * - killed by an assertion
+     - 20 (1, 3, 4, 5, 6, 9, 10, 13, 14, 15, 16, 17, 19, 21, 22, 23, 25, 27, 29, 30)
+   * - killed by a scoreboard or register mismatch
+     - 5 (2, 7, 8, 11, 18)
+   * - killed by the watchdog
+     - 1 (24)
+   * - survived, waived in the table
+     - 2 (20, 28)
+   * - survived
+     - 2 (12, 26)
+
+``StreamingTest`` was the first failure of 13 rows and ``FaultTest`` of 8. ``LatencyTest``,
+``CommandFormsTest``, ``CommandBusyTest``, ``OrderingCounterexampleTest`` and ``ResetTest``
+each took one row. Of the 20 assertion kills, 3 came from the port checkers (AXI, APB and
+``bg_iommu_port_checker``), 6 from the channel order checkers and 11 from a unit's own checker
+bound inside the top level. For those 11 the first sign was internal, and we did not measure
+whether the scoreboard would have failed later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Unit
+     - First failing test
+     - How
+   * - 1
+     - ``bg_iommu_faultq``
+     - ``FaultTest``
+     - ``u_faultq_checker.records_in_arrival_order``
+   * - 2
+     - ``bg_iommu_regs``
+     - ``FaultTest``
+     - fault record read with address bits 38:32 zero
+   * - 3
+     - ``bg_iommu_cmd``
+     - ``LatencyTest``
+     - ``u_cmd_checker.one_fence_per_command``
+   * - 4
+     - ``bg_iommu_wdata``
+     - ``StreamingTest``
+     - ``u_camera_write_order.w_path_depth``
+   * - 5
+     - ``bg_iommu_addr``
+     - ``StreamingTest``
+     - ``u_addr_checker.a_rsp_ready_with_room``
+   * - 6
+     - ``bg_iommu_wdata``
+     - ``StreamingTest``
+     - ``u_wdata_checker.outcome_after_accept``
+   * - 7
+     - ``bg_iommu_addr``
+     - ``FaultTest``
+     - fault record cause 1 where 5 was expected
+   * - 8
+     - ``bg_iommu_addr``
+     - ``FaultTest``
+     - fault record cause 1 where 12 was expected
+   * - 9
+     - ``bg_iommu_resp``
+     - ``StreamingTest``
+     - ``u_resp_checker.rd_err_done_while_valid``
+   * - 10
+     - ``bg_iommu_addr``
+     - ``StreamingTest``
+     - ``u_addr_checker.a_old_zero``
+   * - 11
+     - ``bg_iommu_addr``
+     - ``FaultTest``
+     - fault record cause 7 where 5 was expected
+   * - 12
+     - ``bg_iommu_regs``
+     - none
+     - survived
+   * - 13
+     - ``bg_iommu_wdata``
+     - ``FaultTest``
+     - ``u_wdata_checker.wlast_matches_count``
+   * - 14
+     - ``bg_iommu_addr``
+     - ``StreamingTest``
+     - ``u_port1_write_checker.down_for_waiting_transaction``
+   * - 15
+     - ``bg_iommu_regs``
+     - ``CommandBusyTest``
+     - ``u_regs_checker.start_on_write_when_idle``
+   * - 16
+     - ``bg_iommu_resp``
+     - ``StreamingTest``
+     - ``u_resp_checker.error_b_fields``
+   * - 17
+     - ``bg_iommu_addr``
+     - ``OrderingCounterexampleTest``
+     - ``u_display_order.issue_in_order``
+   * - 18
+     - ``bg_iommu_regs``
+     - ``ResetTest``
+     - CMD_VADDR_HI read 0x7F after reset, 0 expected
+   * - 19
+     - ``bg_iommu_regs``
+     - ``StreamingTest``
+     - ``u_apb_checker.pslverr_never_set``
+   * - 20
+     - ``bg_iommu_cmd``
+     - none
+     - survived (waived)
+   * - 21
+     - ``bg_iommu_addr``
+     - ``StreamingTest``
+     - ``u_m1_axi_checker.aw_payload_stable_until_ready``
+   * - 22
+     - ``bg_iommu_resp``
+     - ``FaultTest``
+     - ``u_camera_write_order.aw_error_done_on_b``
+   * - 23
+     - ``bg_iommu_faultq``
+     - ``FaultTest``
+     - ``u_faultq_checker.records_in_arrival_order``
+   * - 24
+     - ``bg_iommu_addr``
+     - ``CommandFormsTest``
+     - watchdog, global command not complete within 5,000 cycles
+   * - 25
+     - ``bg_iommu_addr``
+     - ``StreamingTest``
+     - ``u_camera_order.old_zero_exact``
+   * - 26
+     - ``bg_iommu_regs``
+     - none
+     - survived
+   * - 27
+     - ``bg_iommu_addr``
+     - ``StreamingTest``
+     - ``u_display_order.error_after_issued_complete``
+   * - 28
+     - ``bg_iommu_addr``
+     - none
+     - survived (waived)
+   * - 29
+     - ``bg_iommu_cmd``
+     - ``StreamingTest``
+     - ``u_cmd_checker.done_after_drain``
+   * - 30
+     - ``bg_iommu_wdata``
+     - ``StreamingTest``
+     - ``u_camera_write_order.w_path_depth``
+
+Two rows that the register file's unit testbench kills pass every top-level test. From a
+read of the test sources, the top-level tests read only listed registers and write FQ_STATUS
+only with bit 8 set, so neither fault reaches a check:
+
+- Row 12 (``bg_iommu_regs``, default arm of the read mux) makes a read of an unlisted offset
+  return 0xFFFFFFFF where the interface gives 0. Reads of the write-only CMD and FQ_POP
+  change the same way. A test that reads a few unlisted words (0x00C, 0x04C, 0xFFC) and
+  expects 0 would show it.
+- Row 26 (``bg_iommu_regs``, overflow clear) clears the fault queue's overflow flag on every
+  write of FQ_STATUS, whatever bit 8 holds. The tests clear the flag only by writing 1. A
+  test that overflows the queue, writes 0 to FQ_STATUS and expects FQ_STATUS[8] and
+  IRQ_STATUS[1] still set, and ``irq`` still high with only the FQ_OVERFLOW enable set, would
+  show it.
+
+Rows 20 and 28 survived every top-level test, as their waivers expect, since the reset value
+they change is overwritten before anything reads it. Their survival is consistent with
+the waivers but is no proof, and no equivalence proof was run for either row. Both stay
+waived in the table.
