@@ -194,6 +194,455 @@ prints its figures as ``METRIC`` lines.
        as in Pointer changes, mode changes, the fault queue read at random times and left
        unread across rounds so that it overflows, responses reordered and read beats
        interleaved downstream, on fixed seeds
+   * - ``GateTest``
+     - one short pass over the main paths for the gate-level runs: a three-level walk, a
+       micro-TLB and a shared-TLB hit on the display, a read and a write that fault (the
+       write's W beats dropped) with their records read back and ``irq``, and an address and
+       PSCID command after the walked page is remapped
+
+Commands, Q-Channel, reset and idle activity are tested in ``dv/iommu/command_tests.py``,
+``dv/iommu/iommu_qchannel_tests.py``, ``dv/iommu/iommu_reset_tests.py`` and
+``dv/iommu/iommu_activity_tests.py``, run by ``dv/iommu/test_iommu_control.py`` with their
+settings in ``dv/tests/cases/iommu_control.json``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Covers
+   * - ``CommandFormsTest``
+     - every command form on an idle block and under streaming DMA from both devices, with
+       the completion time from the CMD write against the TLB block's fence targets plus the
+       drain of older transactions
+   * - ``CommandDrainTest``
+     - reads taken from four cycles before to 22 cycles after the command's write with the
+       downstream ARREADY low, and a command while the output queue holds two translations
+       under backpressure (review rows I5 and I4)
+   * - ``CommandBusyTest``
+     - a CMD write while busy, CMD_ERROR and its clear, CMD_BUSY and CMD_DONE around the
+       completion cycle, operands rewritten while a command runs
+   * - ``RemapTest``
+     - after each completion the page is unmapped or remapped (4 KiB, global and 2 MiB pages),
+       and no access to the old frame follows at the downstream ports
+   * - ``OrderingCounterexampleTest``
+     - the five counterexamples of the channel model (see IOMMU channel ordering) as directed
+       cases
+   * - ``QChannelTest``
+     - requests with a read open, a W beat owed, a walk in flight and a command running
+       (deny), and idle (accept), wake with fresh PTE reads, registers and records kept
+   * - ``ResetTest``
+     - resets under traffic with walks, downstream transactions and a command open,
+       handshakes presented in the first reset cycle, and an access in the first cycle after
+       reset ends
+   * - ``IdleActivityTest``
+     - no SRAM, walker, walk-cache or PTE read enable high or toggling in 1,000 idle cycles
+       after traffic, a fault and a command (see Idle activity)
+
+Checkers and proofs
+-------------------
+
+Every top-level simulation binds these checkers (``rtl/bg_iommu_check.f``) besides each
+IOMMU unit's own and the translation core's (see Translation core checkers):
+
+- ``bg_axi_checker`` on all five AXI interfaces: handshake outputs low in reset, valid and
+  payload stable until ready, W count against AWLEN with W allowed ahead of AW, B only after
+  the last W of an open write, R only for an open read of its ID with RLAST on its last beat,
+  and on the PTE port one read per ID with the fixed read fields,
+- ``bg_apb_checker`` on the register port,
+- ``bg_iommu_port_checker`` per channel: each downstream AxVALID matches the oldest pending
+  upstream transaction of its ID with every pass-through field, responses are passed up in
+  downstream arrival order, error responses follow every earlier response of the channel and
+  nothing later issues before them, and no error beat falls inside a passed-through burst,
+- ``bg_iommu_port_q_checker`` for the Q-Channel handshake at the ports,
+- ``bg_iommu_order_checker`` and ``bg_iommu_write_order_checker``, the concurrent twins of the
+  channel proofs below.
+
+The channel proofs put one read channel (``bg_iommu_addr`` and the R path of
+``bg_iommu_resp``) or one write channel (with ``bg_iommu_wdata`` and the B path) between
+free neighbours: a core port that answers in order with any delay, address or fault and may
+return a stale translation up to cycle D, an upstream master with IDs 0 and 1 and lengths 0
+and 1, a downstream subordinate that answers per ID in order, and a command that starts the
+drain in any cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Checks
+     - Engine, depth
+   * - ``iommu_read_order``
+     - per-ID order, error hand-off after every issued transaction, error beats between
+       bursts, no new translation presented or handed off during the hold, no older or stale
+       translation open after completion, no response without an open transaction (three
+       open)
+     - abc pdr, unbounded
+   * - ``iommu_read_order_deep``
+     - the same with four open (outside CI)
+     - abc pdr, unbounded
+   * - ``iommu_write_order``
+     - the same for a write channel
+     - abc pdr, unbounded
+   * - ``iommu_write_routing``
+     - W beats only after their AW's outcome, forwarded in order with WLAST, and the error B
+       after the dropped beats, with the proved checks assumed
+     - smtbmc, 10 cycles
+   * - ``iommu_wdata``, ``iommu_resp``, ``iommu_slice``, ``iommu_regs``
+     - each unit's own checker against a free environment
+     - bounded 20 cycles, bounded 20 cycles, k-induction, k-induction
+   * - ``*_cover``
+     - stale take in cycle D, a held translation issued after the drain, per-ID reordering,
+       a multi-beat error burst, and the units' own covers
+     - smtbmc, 8 steps
+
+Planted faults in scratch copies (an error handed off early, the hold released one
+transaction early, a new entry issued from the queue or straight from the core during the
+hold, a take in cycle D left out of the old count, an error B before the dropped beats,
+dropped beats forwarded) each failed a channel proof. Removing the response unit's own
+wait for the end of a downstream burst did not, because the address channel never hands
+an error off while a read of its channel is issued.
+
+Translation core checkers
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The IOMMU check list also binds the translation block's checkers (see Bluegrass-TLB
+verification), so they run on the IOMMU's instances of the core units in every top-level
+simulation:
+
+- the unit checkers ``bg_port_checker`` and ``bg_utlb_checker`` on each of the four ports,
+  ``bg_miss_tracker_checker`` with ``WALKER_PER_HART`` set, ``bg_stlb_checker``,
+  ``bg_walk_cache_checker``, ``bg_ptw_checker`` on both walkers, ``bg_axi_rd_checker`` on the
+  PTE port, ``bg_fence_checker`` and ``bg_qchannel_checker``. They hold the no multi-hit and
+  fence order properties of the micro-TLBs, the shared TLB and the walk cache.
+- ``bg_bound_checker`` (``u_bound_checker``), the concurrent twins of the response-bound jobs,
+  on the core's own request and response handshakes and the PTE port.
+- ``bg_activity_checker`` (``u_activity_checker``), which asserts that the shared-TLB SRAM
+  enables, the walker clock-gate enables, the walk-cache probe and install and the PTE ARVALID
+  stay low while the core is idle or the block is stopped.
+- ``bg_cover`` (``u_cover``), the core's cover points. Commands use the first fence port only,
+  so the 16 points of the second one and ``cp_fence_both_harts`` cannot be hit here.
+
+The IOMMU has two walkers, as the large build does, so every limit that does not depend on
+the tie of walkers to devices is the large build's. The miss tracker runs with
+``WALKER_PER_HART`` set, and the twins of its queued stage and the fill window do depend on
+it. The bound checker takes the parameter and uses these figures in the tied mode:
+
+- A queued slot of device d waits for walker d only, and only the device's other slot can be
+  queued ahead of it (``miss_tracker_tied`` proves the tie, and the miss tracker counts only
+  the slots of the same device as queued ahead). This is the
+  one-walker job with two active ports, so walker d starts at most one walk while the slot is
+  queued, and the cycles with walker d free and no fence running fall in at most two retry
+  rounds. A round is the two-walker grant wait of 13 cycles and the ``SLOT_WAIT`` and
+  ``SLOT_LOOKUP`` cycles, 15 cycles, so the limit is 30 cycles.
+- With the two-walker stage limits, the fill comes within 15 + 30 + 21 + 2 x 27 + 10 = 130
+  cycles: the fresh stage, the free cycles, fences, two walks on walker d (the one in flight
+  when the slot queued and one start, each 10 + 17 cycles from start to release) and the
+  attached stage. The port then answers within 3 x 129 + 4 = 391 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Twin
+     - Tied limit
+   * - ``a_tied_queue_starts_bound``
+     - 1 start on walker d while the slot is queued
+   * - ``a_tied_free_total_bound``
+     - 30 cycles with walker d free and no fence running while queued
+   * - ``a_response_bound``
+     - 391 cycles for the head request, fill waits past 130 cycles left out
+
+These tied figures rest on an argument over the proved two-walker limits. No bound job runs
+with the walkers tied. With the start limit set to 0 in a scratch copy,
+``a_tied_queue_starts_bound`` fired in ``RandomTest``, and with the free-cycle limit set to 0,
+``a_tied_free_total_bound`` fired in ``MissTogetherTest`` and ``RandomTest``. With a scratch
+copy of the walker that opened its clock gate once every 1,024 cycles, ``a_idle_enables_low``
+fired in ``IdleActivityTest``.
+
+Cover points
+~~~~~~~~~~~~
+
+``bg_iommu_cover`` is bound into ``bg_iommu_top`` as ``u_iommu_cover`` and reads the units
+through the bind's connections. Its points are ``cover property`` statements, which Verilator
+counts as user coverage (``--coverage-user``). Channels are named ``display_ar``,
+``display_aw``, ``camera_ar`` and ``camera_aw``, and devices ``display`` and ``camera``. Cycle
+D is the cycle of the core's ``fence_done`` for a command.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Points
+     - Hit when
+   * - ``cp_<channel>_fault_<cause>`` (20)
+     - the channel writes a fault record with that cause: 256, 260, 1, 5, 12 and 13 on each AR
+       channel (1 and 12 with ARPROT[2] set), 256, 260, 7 and 15 on each AW channel
+   * - ``cp_<channel>_queue_full``
+     - the output queue holds two entries
+   * - ``cp_<channel>_field_full``
+     - the field FIFO holds two entries
+   * - ``cp_<channel>_bypass_stalled``
+     - AxVALID is driven from the core's response flops and AxREADY is low
+   * - ``cp_<channel>_error_behind_issued``
+     - an error entry at the head of the output queue waits for issued transactions of its
+       channel
+   * - ``cp_error_read_burst``
+     - a read error of more than one beat is handed to the response unit
+   * - ``cp_<device>_w_before_aw``
+     - WVALID is presented while no AW owes beats
+   * - ``cp_<device>_w_before_translation``
+     - WVALID is presented while its AW is accepted but not yet translated
+   * - ``cp_<device>_w_drop_behind_head``
+     - a W beat is dropped while a translated AW heads the AW output queue, so the error AW is
+       still behind it
+   * - ``cp_<device>_w_drop_at_head``
+     - a W beat is dropped while an error AW heads the AW output queue
+   * - ``cp_<device>_w_ahead_of_aw``
+     - downstream WVALID is high while the downstream AW waits for AWREADY
+   * - ``cp_command_boundary_core``
+     - a channel takes a translation from the core in cycle D
+   * - ``cp_command_boundary_queued``
+     - a translation waits in an output queue in cycle D
+   * - ``cp_command_boundary_presented``
+     - a downstream AxVALID waits for AxREADY in cycle D
+   * - ``cp_command_boundary_outstanding``
+     - a transaction is outstanding downstream in cycle D
+   * - ``cp_command_newer_held``
+     - a translation taken after cycle D is held at the head of its output queue
+   * - ``cp_command_while_busy``
+     - CMD is written while a command runs
+   * - ``cp_fq_arrival_at_pop``
+     - a record arrives in the cycle of a pop of a valid head
+   * - ``cp_fq_arrivals_several``, ``cp_fq_arrivals_all``
+     - two or more, or all four, channels write a record in one cycle
+   * - ``cp_fq_overflow``
+     - a record is dropped by a full queue
+   * - ``cp_qdeny_<cause>`` (9)
+     - QDENY rises after a decision taken with that cause of busy: ``read_open``,
+       ``write_open``, ``w_owed``, ``walk`` (a walker busy), ``command``, ``presented`` (an
+       address, a W beat or PSEL), ``core_port`` (a core port queue not empty), ``stlb`` (the
+       shared TLB busy) or ``fence`` (the ordering engine not idle)
+   * - ``cp_reset_walk``, ``cp_reset_downstream``, ``cp_reset_w_burst``, ``cp_reset_command``
+     - ``rst_n`` falls while a walker is busy, a transaction is outstanding downstream, W beats
+       are owed or a command runs
+   * - ``cp_reset_presented``
+     - something is presented in the first reset cycle
+   * - ``cp_reset_first_access``
+     - something is presented in the first cycle after reset
+
+``make coverage`` does not yet build the IOMMU, so the hit counts of these points are not
+recorded here.
+
+Idle activity
+-------------
+
+``IdleActivityTest`` checks the idle rule of the interface, that with all channels idle no
+SRAM, walker or probe enable toggles. Both devices are set up as in the command tests, with
+four pages each. The test walks and then hits every page with a 4-beat read and a 2-beat
+write on each device, makes one page fault on the camera AR channel, and runs a PSCID command
+while both devices stream 8-beat reads. Once every transaction is answered, the fault queue is
+read and STATUS shows no command and neither device busy. The test then waits 20 cycles, since
+the last install may follow the last response, and holds every channel and the register port
+idle for 1,000 cycles.
+
+In every cycle of that window it samples these nets of ``bg_iommu_top``:
+
+- the SRAM wrapper's enable and write enable (``u_stlb.u_sram``),
+- the clock-gate enable of both walkers (``g_walker[i].u_ptw.u_clock_gate``),
+- the walk-cache probe valid and the walk-cache install valid of both walkers,
+- ``pte_axi_arvalid``.
+
+Each of them must have been high during the traffic, which shows that the testbench samples
+live nets. The test prints the toggles and high cycles in the window as ``METRIC`` lines and
+fails on any. Each device then reads once more, which shows that the block still translates.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+   * - idle cycles watched
+     - none
+     - 1,000
+   * - toggles of a watched net in the window
+     - 0
+     - 0
+   * - cycles with a watched net high in the window
+     - 0
+     - 0
+
+The figures are from ``make test-iommu`` at ``JOBS=2``.
+
+Targets
+-------
+
+The targets are those of the interface. "About 135" for the second walk of a device is
+checked as within 140 cycles, two walk bounds of 70.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+   * - micro-TLB hit, per channel
+     - 1 cycle
+   * - shared-TLB hit, per channel
+     - 3 cycles
+   * - three-level walk, 20-cycle memory, per channel
+     - within 70 cycles
+   * - second walk of a device whose channels missed together
+     - about 135 cycles, checked as within 140
+   * - addresses taken per cycle while hitting
+     - 1
+   * - cycles added by R, W and B
+     - at most 1
+
+Results
+-------
+
+These figures come from one run of every test on the seeds in ``dv/tests/cases/iommu.json``,
+from random initial state with the checkers bound, with the DMA tests of ``make test-iommu``
+(``dv/iommu/test_iommu.py``). All seven tests pass, and every latency figure meets its
+target. ``GateTest``
+passes on the RTL with the checkers bound, with the figures of its gate-level run (see
+Gate-level simulation).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+   * - three-level walk, each channel, with and without AxREADY held low
+     - 66 cycles
+   * - micro-TLB hit and shared-TLB hit, each channel, both cases
+     - 1 and 3 cycles
+   * - addresses taken and issued per cycle while hitting, each channel
+     - 1
+   * - cycles added by R, W and B, at most
+     - 1, 1 and 1
+   * - camera access to a page the display walked, one context on both
+     - 3 cycles, no PTE read
+   * - the same with the display's PSCID over another root
+     - 66 cycles, 3 PTE reads
+   * - walks started in one cycle, first walk of each device
+     - 66 to 68 cycles
+   * - the same, second walk of a device
+     - 134 to 136 cycles
+   * - streaming, 16 KiB read and 8 KiB written under backpressure
+     - 2,986 cycles (display 5.49 and camera 2.74 bytes per cycle)
+   * - random test, three seeds of 960 transactions
+     - 269 error responses, 79 commands (longest 231 cycles from the CMD write to the
+       STATUS read that found it done), 26 pointer changes (11 moved, 7 made invalid
+       and restored, 8 made a megapage and restored), 4 outcomes legal only from an image
+       before a change
+   * - random test, fault queue
+     - 252 records read and 17 dropped, overflow seen 9 times, 5 records with an exact
+       window and the widest window 199 cycles, 822 reads exact and 93 bounded, at most
+       748 queue states
+   * - fault test, fault queue
+     - 108 records with an exact window and 85 bounded, 535 reads exact and 45 bounded
+
+Every fault cause came back as the model predicted, the queue kept the first eight of twelve
+records and set its overflow flag, and downstream SLVERR, DECERR and EXOKAY passed through
+with no record. Faults found at acceptance in one cycle left their records in channel order
+in all four cases, staggered ones in cycle order, and at a queue holding six the two camera
+records were dropped. Four walk faults started in one cycle left display AR, camera AR,
+display AW, camera AW.
+
+Two scratch runs, not kept, showed that the fault queue checks notice a wrong rule. With the
+model's channel order reversed, ``FaultTest`` failed with 47 errors, and with the pop taken
+after the records of its cycle it failed on the pop race. ``RandomTest`` on seed 301 passed
+with the reversed order, because few of its records have an exact window.
+
+What the tests leave out:
+
+- Command completion is taken from polled STATUS reads, a few cycles after it happens, so
+  the drain rule of commands (review rows I4 and I5) is checked a little loosely here.
+- Pointer changes are always fenced before use by a PSCID-only or global command, so a walk
+  racing a pointer write is not exercised, and the one-image walk relies on it.
+- Most random-test records can be made anywhere in a window (5 of 269 exact), so the order of
+  records of different channels there is checked only where windows and reads fix it.
+
+Gate-level simulation
+---------------------
+
+``make gates-iommu`` runs two checks on the netlist that ``make synth-iommu`` leaves, and
+``make gates-routed-iommu`` runs the same two on the netlist that ``make pnr-iommu`` leaves.
+Neither target starts a synthesis or a layout. ``GATES_CHECK=reset`` or ``GATES_CHECK=test``
+runs one of the two alone. Every run is zero-delay with no SDF, so timing rests on the flow's
+static timing analysis alone.
+
+Reset from X
+~~~~~~~~~~~~
+
+Icarus Verilog runs the netlist with the flow's ASAP7 cell models under
+``dv/gates/bg_iommu_reset_x_tb.sv``, once with ``qreq_n`` high as reset ends and once with it
+low. Every input is driven from time zero. No valid or ``psel`` is presented during reset, and
+every ready that the block receives is high. The bench checks that:
+
+- ``qaccept_n`` and ``qdeny`` are still unknown before the first clock edge, so the run
+  starts from X,
+- every handshake output named in Bluegrass IOMMU interface, Clock and reset, is low before the first edge and in
+  each of the 4 reset cycles, and ``qaccept_n`` and ``qdeny`` are low at the end of reset,
+- every control output is known at the end of reset and in each of the 64 cycles after it.
+  These are ``pready``, ``pslverr``, ``irq``, ``qaccept_n``, ``qdeny``, ``qactive`` and every
+  valid and ready of the five AXI interfaces, as in the TLB block's check,
+- ``s*_axi_rlast`` and ``s*_axi_rresp`` are known whenever ``s*_axi_rvalid`` is high,
+  ``s*_axi_bresp`` whenever ``s*_axi_bvalid`` is high and ``m*_axi_wlast`` whenever
+  ``m*_axi_wvalid`` is high. They come from payload flops of the register slices, which have
+  no reset, like the data they travel with, so they count as payload and not as control,
+- with ``qreq_n`` low the block stays stopped for 16 cycles, with the address readies,
+  ``wready``, ``rvalid``, ``bvalid``, ``qaccept_n``, ``qdeny`` and ``qactive`` low. An AR, an
+  AW and its single W beat on each device and a STATUS read are then presented for 4 cycles,
+  in which ``qactive`` must be high and nothing may be taken, and then ``qreq_n`` rises,
+- with ``qreq_n`` high the same transfers are presented in the first cycle after reset, and
+  every address and the register read must be taken within 5 cycles,
+- both devices are Off after reset, so every transfer ends as an error transaction. Each read
+  gets one R beat with SLVERR, RLAST and zero data, each W beat is taken and dropped, and one
+  B with SLVERR follows it. Nothing appears on the downstream or PTE ports, and every
+  transfer is taken exactly once,
+- both runs end in the run state, with the address readies and ``qaccept_n`` high and
+  ``qdeny``, ``qactive``, ``irq``, ``wready``, ``rvalid`` and ``bvalid`` low.
+
+The TLB block keeps its own bench (``dv/gates/bg_reset_x_tb.sv``), because the two tops share
+no port but the clock, reset and Q-Channel.
+
+Top-level test
+~~~~~~~~~~~~~~
+
+Yosys flattens the netlist against the cells' Liberty functions. Verilator builds it at -O1
+with two build jobs, together with our model of the ASAP7 clock-gate cell
+(``dv/gates/bg_icg_model.sv``), and runs ``GateTest`` from random initial state. The IOMMU
+has no SRAM macro, because its shared TLB is held in flops.
+
+The IOMMU's testbench reads the top-level ports only, so the monitor, the reference model and
+the scoreboard all run on the netlist and nothing of the testbench is switched off there. The
+bound checkers of ``rtl/bg_iommu_check.f`` and the units' own assertions are not part of the
+netlist, so they do not run in this test. They run with ``GateTest`` on the RTL in
+``make test``.
+
+Results
+~~~~~~~
+
+The synthesized netlist is the one of the current RTL (65,637 cells). One run of
+``make gates-iommu`` took 6.5 minutes on a shared machine, 17 s for the two Icarus runs and
+375 s to flatten, build and run ``GateTest``, and no process of it used more than 2.2 GB. The
+routed netlist was not simulated, because the IOMMU's layout had not finished.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Synthesized netlist (``make gates-iommu``)
+   * - reset from X, ``qreq_n`` high
+     - passes. The addresses were taken in cycle 5 after reset and the register read in
+       cycle 4.
+   * - reset from X, ``qreq_n`` low
+     - passes. The stopped state, the presented transfers and the wake pass. The addresses
+       were taken 5 cycles after ``qreq_n`` rose and the register read 4 cycles after it.
+   * - ``GateTest``
+     - one short pass over the main paths for the gate-level runs: a three-level walk, a
+       micro-TLB and a shared-TLB hit on the display, a read and a write that fault (the
+       write's W beats dropped) with their records read back and ``irq``, and an address and
+       PSCID command after the walked page is remapped
 
 Commands, Q-Channel and reset are tested in ``dv/iommu/command_tests.py``,
 ``dv/iommu/iommu_qchannel_tests.py`` and ``dv/iommu/iommu_reset_tests.py``, run by
@@ -319,10 +768,11 @@ checked as within 140 cycles, two walk bounds of 70.
 Results
 -------
 
-These figures come from one run of every test on the seeds in ``dv/tests/cases/iommu.json``,
-from random initial state with the checkers bound, with the DMA tests of ``make test-iommu``
-(``dv/iommu/test_iommu.py``). All seven tests pass, and every latency figure meets its
-target.
+These figures come from one run of the first seven tests on the seeds in
+``dv/tests/cases/iommu.json``, from random initial state with the checkers bound. All seven
+pass, and every latency figure meets its target. ``GateTest`` was added later and passes on
+the RTL with the checkers bound, with the figures of its gate-level run (see Gate-level
+simulation).
 
 .. list-table::
    :header-rows: 1
@@ -348,34 +798,110 @@ target.
    * - streaming, 16 KiB read and 8 KiB written under backpressure
      - 2,986 cycles (display 5.49 and camera 2.74 bytes per cycle)
    * - random test, three seeds of 960 transactions
-     - 269 error responses, 79 commands (longest 231 cycles from the CMD write to the
-       STATUS read that found it done), 26 pointer changes (11 moved, 7 made invalid
-       and restored, 8 made a megapage and restored), 4 outcomes legal only from an image
-       before a change
-   * - random test, fault queue
-     - 252 records read and 17 dropped, overflow seen 9 times, 5 records with an exact
-       window and the widest window 199 cycles, 822 reads exact and 93 bounded, at most
-       748 queue states
-   * - fault test, fault queue
-     - 108 records with an exact window and 85 bounded, 535 reads exact and 45 bounded
+     - 189 error responses, 56 commands (longest 165 cycles from the CMD write to the
+       STATUS read that found it done), 4 outcomes legal only from an image before a change
 
 Every fault cause came back as the model predicted, the queue kept the first eight of twelve
 records and set its overflow flag, and downstream SLVERR, DECERR and EXOKAY passed through
-with no record. Faults found at acceptance in one cycle left their records in channel order
-in all four cases, staggered ones in cycle order, and at a queue holding six the two camera
-records were dropped. Four walk faults started in one cycle left display AR, camera AR,
-display AW, camera AW.
-
-Two scratch runs, not kept, showed that the fault queue checks notice a wrong rule. With the
-model's channel order reversed, ``FaultTest`` failed with 47 errors, and with the pop taken
-after the records of its cycle it failed on the pop race. ``RandomTest`` on seed 301 passed
-with the reversed order, because few of its records have an exact window.
+with no record. Four channels faulting in one cycle left their records in channel order.
 
 What the tests leave out:
 
 - Command completion is taken from polled STATUS reads, a few cycles after it happens, so
   the drain rule of commands (review rows I4 and I5) is checked a little loosely here.
-- Pointer changes are always fenced before use by a PSCID-only or global command, so a walk
-  racing a pointer write is not exercised, and the one-image walk relies on it.
-- Most random-test records can be made anywhere in a window (5 of 269 exact), so the order of
-  records of different channels there is checked only where windows and reads fix it.
+- The random test changes leaf PTEs only, and the model's one-image walk relies on it.
+- An overflowed fault queue drops records that the random test then cannot check (3 rounds of
+  36).
+
+Gate-level simulation
+---------------------
+
+``make gates-iommu`` runs two checks on the netlist that ``make synth-iommu`` leaves, and
+``make gates-routed-iommu`` runs the same two on the netlist that ``make pnr-iommu`` leaves.
+Neither target starts a synthesis or a layout. ``GATES_CHECK=reset`` or ``GATES_CHECK=test``
+runs one of the two alone. Every run is zero-delay with no SDF, so timing rests on the flow's
+static timing analysis alone.
+
+Reset from X
+~~~~~~~~~~~~
+
+Icarus Verilog runs the netlist with the flow's ASAP7 cell models under
+``dv/gates/bg_iommu_reset_x_tb.sv``, once with ``qreq_n`` high as reset ends and once with it
+low. Every input is driven from time zero. No valid or ``psel`` is presented during reset, and
+every ready that the block receives is high. The bench checks that:
+
+- ``qaccept_n`` and ``qdeny`` are still unknown before the first clock edge, so the run
+  starts from X,
+- every handshake output named in Bluegrass IOMMU interface, Clock and reset, is low before the first edge and in
+  each of the 4 reset cycles, and ``qaccept_n`` and ``qdeny`` are low at the end of reset,
+- every control output is known at the end of reset and in each of the 64 cycles after it.
+  These are ``pready``, ``pslverr``, ``irq``, ``qaccept_n``, ``qdeny``, ``qactive`` and every
+  valid and ready of the five AXI interfaces, as in the TLB block's check,
+- ``s*_axi_rlast`` and ``s*_axi_rresp`` are known whenever ``s*_axi_rvalid`` is high,
+  ``s*_axi_bresp`` whenever ``s*_axi_bvalid`` is high and ``m*_axi_wlast`` whenever
+  ``m*_axi_wvalid`` is high. They come from payload flops of the register slices, which have
+  no reset, like the data they travel with, so they count as payload and not as control,
+- with ``qreq_n`` low the block stays stopped for 16 cycles, with the address readies,
+  ``wready``, ``rvalid``, ``bvalid``, ``qaccept_n``, ``qdeny`` and ``qactive`` low. An AR, an
+  AW and its single W beat on each device and a STATUS read are then presented for 4 cycles,
+  in which ``qactive`` must be high and nothing may be taken, and then ``qreq_n`` rises,
+- with ``qreq_n`` high the same transfers are presented in the first cycle after reset, and
+  every address and the register read must be taken within 5 cycles,
+- both devices are Off after reset, so every transfer ends as an error transaction. Each read
+  gets one R beat with SLVERR, RLAST and zero data, each W beat is taken and dropped, and one
+  B with SLVERR follows it. Nothing appears on the downstream or PTE ports, and every
+  transfer is taken exactly once,
+- both runs end in the run state, with the address readies and ``qaccept_n`` high and
+  ``qdeny``, ``qactive``, ``irq``, ``wready``, ``rvalid`` and ``bvalid`` low.
+
+The TLB block keeps its own bench (``dv/gates/bg_reset_x_tb.sv``), because the two tops share
+no port but the clock, reset and Q-Channel.
+
+Top-level test
+~~~~~~~~~~~~~~
+
+Yosys flattens the netlist against the cells' Liberty functions. Verilator builds it at -O1
+with two build jobs, together with our model of the ASAP7 clock-gate cell
+(``dv/gates/bg_icg_model.sv``), and runs ``GateTest`` from random initial state. The IOMMU
+has no SRAM macro, because its shared TLB is held in flops.
+
+The IOMMU's testbench reads the top-level ports only, so the monitor, the reference model and
+the scoreboard all run on the netlist and nothing of the testbench is switched off there. The
+bound checkers of ``rtl/bg_iommu_check.f`` and the units' own assertions are not part of the
+netlist, so they do not run in this test. They run with ``GateTest`` on the RTL in
+``make test``.
+
+Results
+~~~~~~~
+
+The synthesized netlist is the one of the current RTL (65,637 cells). One run of
+``make gates-iommu`` took 6.5 minutes on a shared machine, 17 s for the two Icarus runs and
+375 s to flatten, build and run ``GateTest``, and no process of it used more than 2.2 GB. The
+routed netlist was not simulated, because the IOMMU's layout had not finished.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Synthesized netlist (``make gates-iommu``)
+   * - reset from X, ``qreq_n`` high
+     - fails: ``s*_axi_rlast`` and ``s*_axi_rresp`` are unknown until the device's first R
+       beat, ``s*_axi_bresp`` until its first B, and ``m*_axi_wlast`` through the whole run,
+       which issues no W beat downstream.
+       Every other check passes. The addresses were taken in cycle 5 after reset and the
+       register read in cycle 4.
+   * - reset from X, ``qreq_n`` low
+     - fails with the same four unknown outputs per device. The stopped state, the
+       presented transfers and the wake pass. The addresses were taken 5 cycles after
+       ``qreq_n`` rose and the register read 4 cycles after it.
+   * - ``GateTest``
+     - passes with the RTL's figures: a three-level walk in 66 cycles with 3 PTE reads, a
+       micro-TLB hit in 1 cycle and a shared-TLB hit in 3, neither with a PTE read, records
+       with causes 13 and 15, ``irq`` high with them queued and low after the pops, the
+       command seen done 9 cycles after the CMD write, and the read after it sent to the new
+       frame after 1 PTE read (294 cycles of traffic)
+
+A first form of the bench also counted RLAST, WLAST and the response codes as control
+outputs and failed on them until the first beat of each. The interface gives them no value
+while their valid is low, and the TLB block's check counts only handshakes and the Q-Channel
+as control, so the bench now checks them under their valid instead. The RTL was not changed.
