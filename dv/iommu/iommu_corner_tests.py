@@ -4,16 +4,17 @@ from typing import List, Optional
 
 import cocotb
 import pyuvm
+from cocotb.triggers import FallingEdge, ReadWrite, RisingEdge
 
 from bg_iommu_model import model as iommu
 from bg_iommu_model.model import (CAUSE_DISALLOWED, CAUSE_TYPE_DISALLOWED, MODE_OFF,
                                   MODE_SV39)
 from bg_iommu_model.faultq import CHANNEL_ORDER
 from bg_iommu_tb import IommuEnv, metric
-from command_tests import TIMEOUT_MS, form_flags
+from command_tests import TIMEOUT_MS, CommandRun, form_flags
 from dma_tests import CAMERA, DISPLAY, FRAME, PROT_FETCH, issue
 from iommu_qchannel_tests import QChannelBase, QWatch
-from iommu_reset_tests import clear_sources
+from iommu_reset_tests import clear_sources, present_in_first_reset_cycle
 
 CASES = json.loads((Path(__file__).resolve().parents[1] / "tests" / "cases" /
                     "iommu_corner.json").read_text())
@@ -63,6 +64,37 @@ class CloseWatch:
                 target.pause = False
             self.unpause = []
             self.release_at = None
+
+
+async def read_from_reset_end(env: IommuEnv, end: int, vaddr: int, ident: int,
+                              limit: int) -> Optional[int]:
+    """Hold a display AR from the first cycle after the reset ending in `end` until ARREADY;
+    returns the cycle of the handshake."""
+    dut = env.dut
+
+    # The falling edge of the last reset cycle, then the edge that starts cycle `end`
+    while True:
+        await FallingEdge(dut.clk)
+        if env.cycle >= end - 1:
+            break
+    await RisingEdge(dut.clk)
+    await ReadWrite()
+    fields = {"arid": ident, "araddr": vaddr, "arlen": 0, "arsize": 3, "arburst": 1,
+              "arlock": 0, "arcache": 0b0010, "arprot": 0b010, "arqos": 0}
+    sb = env.scoreboard
+    for _ in range(limit):
+        # The master's own source clears ARVALID at its first edge out of reset, so the
+        # fields are driven again in every cycle.
+        for name, value in fields.items():
+            getattr(dut, f"s0_axi_{name}").value = value
+        dut.s0_axi_arvalid.value = 1
+        await RisingEdge(dut.clk)
+        await ReadWrite()
+        if sb.txns[(DISPLAY, False)]:
+            dut.s0_axi_arvalid.value = 0
+            return sb.txns[(DISPLAY, False)][0].accept
+    dut.s0_axi_arvalid.value = 0
+    return None
 
 
 @pyuvm.test(timeout_time=TIMEOUT_MS * 3, timeout_unit="ms")
@@ -320,6 +352,37 @@ class CornerCoverTest(QChannelBase):
                            f"in cycle {txn.presented}, before the older transactions of "
                            f"{LABELS[channel]} completed in cycle {max(older_done)}")
 
+    # TAKE IN THE CYCLE OF DONE
+    async def boundary_take(self):
+        """Micro-TLB hits on every channel, one per cycle, with the CMD write falling at
+        several points of the stream, so that a take can meet the core's done."""
+        env = self.env
+        settings = self.settings
+        pages = {channel: self.regions[channel[0]][3] + 0x800 for channel in CHANNELS}
+        forms = (("pscid", 0, settings["other_pscid"]), ("vaddr", settings["other_vaddr"], 0),
+                 ("global", 0, 0))
+        for form, vaddr, pscid in forms:
+            for delay in range(*settings["take_delays"]):
+                for channel, page in pages.items():
+                    await env.wait_for(issue(env, channel[0], channel[1], page),
+                                       settings["limit"])
+                await env.write_register(iommu.REG_CMD_VADDR_LO, vaddr & 0xFFFF_FFFF)
+                await env.write_register(iommu.REG_CMD_VADDR_HI, vaddr >> 32)
+                await env.write_register(iommu.REG_CMD_PSCID, pscid)
+                bursts = [issue(env, channel[0], channel[1], page + 8 * index, ident=index % 4)
+                          for channel, page in pages.items()
+                          for index in range(settings["take_stream"])]
+                await env.wait_cycles(delay)
+                count = len(self.watch.cmd_writes)
+                await env.write_register(iommu.REG_CMD, form_flags(form))
+                if len(self.watch.cmd_writes) <= count:
+                    await env.wait_cycles(1)
+                run = CommandRun(form, self.watch.cmd_writes[-1], flags=form_flags(form))
+                await self.finish_command(run, settings["limit"])
+                await self.wait_all(bursts)
+                if run.completed is not None:
+                    self.check_older_done(run, f"take {form} delay {delay}")
+
     # W BEFORE ITS AW
     async def early_w(self):
         env = self.env
@@ -385,13 +448,18 @@ class CornerCoverTest(QChannelBase):
             await env.program_device(device, MODE_OFF)
         for depth in (1, iommu.FAULT_QUEUE_DEPTH):
             met = 0
-            for offset in range(self.settings["pop_offsets"]):
+            dropped = 0
+            for offset in range(*self.settings["pop_offsets"]):
                 for index in range(depth):
                     await env.wait_for(issue(env, DISPLAY, False, 0x5000 + 8 * index,
                                              ident=index))
+                if offset < 0:
+                    burst = issue(env, CAMERA, True, 0x6000, ident=-offset)
+                    await env.wait_cycles(-offset)
                 pop = cocotb.start_soon(env.write_register(iommu.REG_FQ_POP, 0))
-                await env.wait_cycles(offset)
-                burst = issue(env, CAMERA, True, 0x6000, ident=offset)
+                if offset >= 0:
+                    await env.wait_cycles(offset)
+                    burst = issue(env, CAMERA, True, 0x6000, ident=offset)
                 await pop
                 await env.wait_idle(self.settings["limit"])
                 txn = burst.txn
@@ -400,11 +468,13 @@ class CornerCoverTest(QChannelBase):
                     met += 1
                 # The pop removed a record unread, so these reads are checked by the
                 # replay of the queue at the end rather than against the records in order.
-                await env.read_fault_queue(check=False)
+                _, overflow = await env.read_fault_queue(check=False)
+                dropped += overflow
                 for entry in sb.unread_records():
                     entry.matched = True
                 await env.write_register(iommu.REG_FQ_STATUS, iommu.FQ_OVERFLOW)
             metric(f"corner_pop_race_depth{depth}_met", met)
+            metric(f"corner_pop_race_depth{depth}_overflows", dropped)
             if not met:
                 self.error(f"pop race at {depth} records: no pop fell in the cycle of a "
                            f"record")
@@ -581,13 +651,32 @@ class CornerCoverTest(QChannelBase):
             self.error(f"reset: not everything open (read {open_read}, write {open_write}, "
                        f"command {bool(busy)}, walk {walking})")
 
+        start = env.cycle + 1
         end = env.reset(settings["reset_cycles"])
         clear_sources(env)
-        while env.cycle < end:
-            await env.wait_cycles(1)
+        presented = cocotb.start_soon(present_in_first_reset_cycle(env))
+        first = cocotb.start_soon(read_from_reset_end(env, end, display[0] + 0x40, 9,
+                                                      settings["limit"]))
+        if await presented != start:
+            self.error(f"reset: inputs presented in cycle {presented.result()}, the first "
+                       f"reset cycle is {start}")
         ram.read_if.r_channel.pause = False
         ram.write_if.w_channel.pause = False
         env.pte_memory.set_latency(*settings["pte_latency"])
+
+        # The read from the first cycle after reset meets a device that is Off
+        accept = await first
+        metric("corner_reset_first_read_accept", None if accept is None else accept - end)
+        if accept is None or accept - end > settings["ready_within"]:
+            self.error(f"reset: AR presented from cycle {end} accepted in cycle {accept}, "
+                       f"ARREADY is due within {settings['ready_within']} cycles")
+        txn = sb.txns[(DISPLAY, False)][0] if sb.txns[(DISPLAY, False)] else None
+        await self.until(lambda: txn is None or txn.completed is not None, "reset: first read")
+        if txn is None or txn.outcome != iommu.Outcome(True, CAUSE_DISALLOWED):
+            self.error(f"reset: first read after reset ended with "
+                       f"{None if txn is None else txn.outcome}, cause {CAUSE_DISALLOWED} "
+                       f"expected from a device that is Off")
+        await self.expect_causes("after_reset", [(DISPLAY, False, CAUSE_DISALLOWED)])
 
         # Traffic again after the reset
         status = await env.read_register(iommu.REG_STATUS)
@@ -616,7 +705,8 @@ class CornerCoverTest(QChannelBase):
                  ("full_queues", self.full_queues)]
         steps += [(f"boundary_{number}", lambda number=number: self.command_boundary(number))
                   for number in range(4)]
-        steps += [("early_w", self.early_w),
+        steps += [("boundary_take", self.boundary_take),
+                  ("early_w", self.early_w),
                   ("dropped_w", self.dropped_w),
                   ("pop_races", self.pop_races),
                   ("command_while_busy", self.command_while_busy),
