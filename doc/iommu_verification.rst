@@ -238,6 +238,30 @@ settings in ``dv/tests/cases/iommu_control.json``.
      - no SRAM, walker, walk-cache or PTE read enable high or toggling in 1,000 idle cycles
        after traffic, a fault and a command (see Idle activity)
 
+``CornerCoverTest`` drives the situations of the cover points on purpose, with the same
+scoreboard and model checks as every other test. It is in ``dv/iommu/iommu_corner_tests.py``,
+run by ``dv/iommu/test_iommu_corner.py`` with its settings in
+``dv/tests/cases/iommu_corner.json``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Covers
+   * - ``CornerCoverTest``
+     - causes 256 (on all four channels in one cycle), 260, 12, 13, 15 and 1, 5, 7 on every
+       channel that can raise them, an error behind a held R or B on each channel, output
+       queue and field FIFO full and 16 transactions open on each channel, a global command
+       with an older translation in the core, queued, presented and downstream on each channel
+       in turn and newer ones held behind them, micro-TLB hits streamed through the CMD write
+       of each command form, W beats ahead of a late AW and of a walk, the W beats of an error
+       AW dropped behind a presented AW and at the queue head behind a held B, pop races at
+       one and at eight records, a CMD write while busy, a Q-Channel deny with a read open, W
+       owed, a walk, a command, a W beat, an address or PSEL presented (the last two from the
+       cycle the ports close), and a reset with a walk, a read and a W burst part-way and a
+       command open, inputs presented in its first cycle and a read from the first cycle
+       after it
+
 Checkers and proofs
 -------------------
 
@@ -429,6 +453,13 @@ D is the cycle of the core's ``fence_done`` for a command.
 
 ``make coverage`` does not yet build the IOMMU, so the hit counts of these points are not
 recorded here.
+
+We ran every IOMMU top-level test once in a coverage build (``BG_COVERAGE=1``, which adds
+``--coverage-user``) and read the counts of the points from the ``coverage.dat`` of each run.
+Every one of the 72 points was hit, and ``CornerCoverTest`` hits each of them. Three are hit
+by that test alone (``cp_display_w_drop_behind_head``, ``cp_qdeny_presented`` and
+``cp_reset_first_access``), and ``cp_camera_w_drop_behind_head`` by it and once by
+``RandomTest``.
 
 Idle activity
 -------------
