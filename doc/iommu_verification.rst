@@ -456,10 +456,9 @@ recorded here.
 
 We ran every IOMMU top-level test once in a coverage build (``BG_COVERAGE=1``, which adds
 ``--coverage-user``) and read the counts of the points from the ``coverage.dat`` of each run.
-Every one of the 72 points was hit, and ``CornerCoverTest`` hits each of them. Three are hit
-by that test alone (``cp_display_w_drop_behind_head``, ``cp_qdeny_presented`` and
-``cp_reset_first_access``), and ``cp_camera_w_drop_behind_head`` by it and once by
-``RandomTest``.
+Every one of the 72 points was hit, and ``CornerCoverTest`` hits each of them. Two are hit by
+that test alone (``cp_display_w_drop_behind_head`` and ``cp_qdeny_presented``), and
+``cp_camera_w_drop_behind_head`` by it and once by ``RandomTest``.
 
 Idle activity
 -------------

@@ -4,17 +4,16 @@ from typing import List, Optional
 
 import cocotb
 import pyuvm
-from cocotb.triggers import FallingEdge, ReadWrite, RisingEdge
 
 from bg_iommu_model import model as iommu
-from bg_iommu_model.model import (CAUSE_DISALLOWED, CAUSE_TYPE_DISALLOWED, MODE_OFF,
-                                  MODE_SV39)
+from bg_iommu_model.model import CAUSE_DISALLOWED, CAUSE_TYPE_DISALLOWED, MODE_OFF
 from bg_iommu_model.faultq import CHANNEL_ORDER
 from bg_iommu_tb import IommuEnv, metric
 from command_tests import TIMEOUT_MS, CommandRun, form_flags
 from dma_tests import CAMERA, DISPLAY, FRAME, PROT_FETCH, issue
 from iommu_qchannel_tests import QChannelBase, QWatch
-from iommu_reset_tests import clear_sources, present_in_first_reset_cycle
+from iommu_reset_tests import (clear_sources, present_first_cycle_read,
+                               present_in_first_reset_cycle)
 
 CASES = json.loads((Path(__file__).resolve().parents[1] / "tests" / "cases" /
                     "iommu_corner.json").read_text())
@@ -64,37 +63,6 @@ class CloseWatch:
                 target.pause = False
             self.unpause = []
             self.release_at = None
-
-
-async def read_from_reset_end(env: IommuEnv, end: int, vaddr: int, ident: int,
-                              limit: int) -> Optional[int]:
-    """Hold a display AR from the first cycle after the reset ending in `end` until ARREADY;
-    returns the cycle of the handshake."""
-    dut = env.dut
-
-    # The falling edge of the last reset cycle, then the edge that starts cycle `end`
-    while True:
-        await FallingEdge(dut.clk)
-        if env.cycle >= end - 1:
-            break
-    await RisingEdge(dut.clk)
-    await ReadWrite()
-    fields = {"arid": ident, "araddr": vaddr, "arlen": 0, "arsize": 3, "arburst": 1,
-              "arlock": 0, "arcache": 0b0010, "arprot": 0b010, "arqos": 0}
-    sb = env.scoreboard
-    for _ in range(limit):
-        # The master's own source clears ARVALID at its first edge out of reset, so the
-        # fields are driven again in every cycle.
-        for name, value in fields.items():
-            getattr(dut, f"s0_axi_{name}").value = value
-        dut.s0_axi_arvalid.value = 1
-        await RisingEdge(dut.clk)
-        await ReadWrite()
-        if sb.txns[(DISPLAY, False)]:
-            dut.s0_axi_arvalid.value = 0
-            return sb.txns[(DISPLAY, False)][0].accept
-    dut.s0_axi_arvalid.value = 0
-    return None
 
 
 @pyuvm.test(timeout_time=TIMEOUT_MS * 3, timeout_unit="ms")
@@ -655,8 +623,7 @@ class CornerCoverTest(QChannelBase):
         end = env.reset(settings["reset_cycles"])
         clear_sources(env)
         presented = cocotb.start_soon(present_in_first_reset_cycle(env))
-        first = cocotb.start_soon(read_from_reset_end(env, end, display[0] + 0x40, 9,
-                                                      settings["limit"]))
+        first = cocotb.start_soon(present_first_cycle_read(env, end, display[0] + 0x40, 9))
         if await presented != start:
             self.error(f"reset: inputs presented in cycle {presented.result()}, the first "
                        f"reset cycle is {start}")
