@@ -111,6 +111,37 @@ $(FORMAL_TARGETS): formal-%:
 	@test -f $(BUILD_DIR)/formal/$*/PASS || { echo "$*: no PASS"; exit 1; }
 	@grep -h 'summary:\|DONE' $(BUILD_DIR)/formal/$*.log | tail -n 4
 
+# EQUIVALENCE WITH RELEASE 1.0
+# Outside CI. The release RTL is taken from git, so a clone with history is needed. eqy writes
+# PASS only when every partition is proved, and the time limit covers the whole run.
+RELEASE_COMMIT := ca2eadf0d67f6b5e79ddaebc72c9022a6a016844
+EQUIV_JOBS ?= 2
+EQUIV_TIMEOUT ?= 7200
+EQUIV_TARGETS := $(addprefix equiv-release-,$(BUILDS))
+
+# Sources and macro models of one tree, the ICG model, and the top parameters of one build
+equiv_list = sed -n 's|^rtl/.*\.sv$$|$(1)/&|p' $(1)/rtl/bg_tlb.f; ls $(1)/rtl/asap7/*.sv; \
+  echo $(CURDIR)/dv/gates/bg_icg_model.sv; grep '^-G' $(1)/rtl/bg_$(2).f
+
+.PHONY: equiv-release $(EQUIV_TARGETS)
+
+equiv-release: $(EQUIV_TARGETS)
+
+$(EQUIV_TARGETS): equiv-release-%:
+	rm -rf $(BUILD_DIR)/equiv/$*
+	mkdir -p $(BUILD_DIR)/equiv/$*/release
+	git archive $(RELEASE_COMMIT) rtl | tar -x -C $(BUILD_DIR)/equiv/$*/release
+	{ $(call equiv_list,$(CURDIR)/$(BUILD_DIR)/equiv/$*/release,$*); } >$(BUILD_DIR)/equiv/$*/release.f
+	{ $(call equiv_list,$(CURDIR),$*); } >$(BUILD_DIR)/equiv/$*/current.f
+	cd $(BUILD_DIR)/equiv/$* && timeout $(EQUIV_TIMEOUT) eqy -j $(EQUIV_JOBS) -d eqy \
+	  $(CURDIR)/dv/equiv/release.eqy >eqy.log 2>&1 || { tail -n 30 eqy.log; exit 1; }
+	@test -f $(BUILD_DIR)/equiv/$*/eqy/PASS || { echo "$*: no PASS"; exit 1; }
+	@partitions=$$(wc -l <$(BUILD_DIR)/equiv/$*/eqy/partition.list); \
+	proved=$$(grep -c "Proved equivalence of partition" $(BUILD_DIR)/equiv/$*/eqy.log); \
+	echo "$*: $$proved of $$partitions partitions proved"; \
+	test "$$proved" -eq "$$partitions"
+	@grep -h 'summary:\|DONE' $(BUILD_DIR)/equiv/$*/eqy.log
+
 # Rows caught by a unit testbench run in CI. Rows that need a top-level test run outside it.
 mutants:
 	$(PYTHON) scripts/mutants.py run-all --scope unit --jobs $(MUTANT_JOBS)
