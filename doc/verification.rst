@@ -1036,6 +1036,64 @@ Both synthesized netlists of the current RTL pass both checks, and ``LatencyTest
 RTL's figures on each of them. The routed netlists of both builds pass both checks as well,
 with the RTL's ``LatencyTest`` figures (``make gates-routed``).
 
+Equivalence with release 1.0
+----------------------------
+
+Release 1.0 passed ``make pnr`` and ``make gates-routed``. Since then the miss tracker has
+gained the ``WALKER_PER_HART`` parameter, which ``bg_tlb_top`` leaves off, and ``bg_sram_sp``
+a flop branch for arrays of at most 4,096 bits, which neither build takes. ``make
+equiv-release`` checks with eqy that ``bg_tlb_top`` of this tree is equivalent to that of the
+release, once per build (``equiv-release-small`` and ``equiv-release-large``). It runs outside
+CI.
+
+- The release RTL is taken from git at the commit that the Makefile names
+  (``RELEASE_COMMIT``), so the target needs a clone with history. Both sides are read by
+  ``read_slang`` with ``BG_ASAP7`` defined, as the flow reads them, and with the top parameters
+  of ``rtl/bg_small.f`` or ``rtl/bg_large.f``. The script is ``dv/equiv/release.eqy``.
+- The fakeram macros are the same black box on both sides, as in the flow. eqy then requires
+  every macro pin to sit on matched nets, so the tiling and padding in ``bg_sram_sp`` are
+  compared bit by bit, and the macro contents are not modelled.
+- The ICG cell is the gate-level model from ``dv/gates`` on both sides. Yosys folds it into
+  enables on the walker flops (``formalff -declockgate``), because the sat strategy ignores
+  clock pins, and the script stops unless every flop is then clocked by ``clk``. The enable of
+  ``bg_clock_gate`` is compared as part of each walker flop's next state.
+- Every partition must be proved by the sat strategy (depth 5, 600 s per partition). A
+  difference, an undecided partition, an error or the two-hour limit on each build's run fails
+  the target.
+
+Both builds pass. The figures below are from ``make equiv-release-small`` and ``make
+equiv-release-large`` on this RTL, with two eqy jobs on a shared machine (load averages of
+about 15 to 22 on 8 cores). The run time is eqy's wall clock, and the peak memory is the largest
+resident set of any process in the run, which is the partitioning step.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Partitions
+     - Result
+     - Run time
+     - Peak memory
+   * - small
+     - 12,496
+     - every partition proved
+     - 1,084 s
+     - 284 MB
+   * - large
+     - 15,784
+     - every partition proved
+     - 1,478 s
+     - 415 MB
+
+We planted faults in scratch copies of the RTL and ran eqy with the sat strategy on the unit
+alone, not on ``bg_tlb_top``: ``bg_sram_sp`` at 32 x 360 against this tree's wrapper, and
+``bg_ptw`` against the release's walker with the clock-gate steps of the script. The macro
+slices wired in reverse order on the write data or on the read data, and the chip enable ORed
+with the write enable, each stopped eqy at partitioning with conflicting matches on the macro
+pins. The ICG enable tied high failed 19 of the 636 partitions of ``bg_ptw`` (18 walker state
+bits and the enable net). A difference at a macro pin therefore shows as an eqy error before any
+partition runs, not as a failed partition, and the target fails either way.
+
 Not yet done
 ------------
 
