@@ -86,10 +86,13 @@ qemu:
 	  --junitxml=$(BUILD_DIR)/qemu/results.xml dv/qemu
 
 # COVERAGE
-# Line and branch coverage of the shipped RTL and the test plan's cover points, from a coverage
-# build of every top-level and unit test.
+# The whole suite and the random regression seeds run once in coverage builds, with assertions
+# and random initial state as in make test. The run leaves build/coverage/results.xml and the
+# line, branch and cover-point report of the TLB block and the IOMMU.
+COVERAGE_ARGS ?=
+
 coverage:
-	$(PYTHON) scripts/coverage.py --jobs $(JOBS)
+	$(PYTHON) scripts/coverage.py --jobs $(JOBS) $(COVERAGE_ARGS)
 
 # The two random tests on the further seeds of dv/tests/cases/soak.json, outside CI.
 soak:

@@ -1,148 +1,108 @@
 import argparse
 import csv
-import importlib
-import json
-import multiprocessing
 import os
 import subprocess
 import sys
 import time
-from concurrent.futures import ProcessPoolExecutor
 from pathlib import Path
+from xml.etree import ElementTree
 
 ROOT = Path(__file__).resolve().parents[1]
-for folder in ("dv", "dv/top", "dv/unit/stlb", "dv/unit/ptw"):
-    sys.path.insert(0, str(ROOT / folder))
-
-import bg_runner  # noqa: E402
-
-BUILDS = ("small", "large")
 REPORT_DIR = ROOT / "build" / "coverage"
-TOP_BUILD_DIR = ROOT / "build" / "cov_top"
-UNIT_BUILD_DIR = ROOT / "build" / "cov_unit"
-REGRESSION = ROOT / "dv" / "tests" / "cases" / "regression.json"
+DATA_DIR = ROOT / "build" / "cov"
+RESULTS = REPORT_DIR / "results.xml"
 EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.csv"
+COVERAGE_FILE = "coverage.dat"
 TARGET_PERCENT = 90.0
+
+# The whole suite and the seeds of the random regression, which make test leaves out.
+DEFAULT_PATHS = ["dv", "dv/top/regression_random.py"]
+
+# ROWS
+# Each row names the RTL it counts and whether it is held to the target. The IOMMU's core row
+# repeats the TLB block's units as the IOMMU runs them, for information only, because those
+# units are held to the target in the TLB block's rows.
+BUILDS = ("small", "large")
+ROWS = {
+    "small": ("rtl", True),
+    "large": ("rtl", True),
+    "merged": ("rtl", True),
+    "iommu": ("rtl/iommu", True),
+    "iommu core": ("rtl", False),
+}
+EXCLUSION_ROWS = {"small": ("small", "all"), "large": ("large", "all"), "merged": ("all",),
+                  "iommu": ("iommu",), "iommu core": ("iommu",)}
 COVER_PAGE = "v_user/bg_cover"
+IOMMU_COVER = "u_iommu_cover"
 
-# Unit configurations that share their sizes with a build. The 4 x 2 shared TLB only
-# counts in the merged figures.
-UNIT_BUILD = {("stlb", "small"): "small", ("stlb", "large"): "large",
-              ("ptw", "walkers_1"): "small", ("ptw", "walkers_2"): "large"}
-
-
-# TEST LIST
-def top_cases():
-    """(build, cocotb module, test) of every top-level pytest case.
-
-    Each parametrized case is called once with a recorder in place of run_top, so the list
-    follows dv/top/test_*.py and its known-issues marks without a copy.
-    """
-    cases = []
-    for path in sorted((ROOT / "dv" / "top").glob("test_*.py")):
-        module = importlib.import_module(path.stem)
-        original = module.run_top
-        recorded = []
-        module.run_top = lambda build, test_module, testcase, **_: recorded.append(
-            (build, test_module, testcase))
-        try:
-            for name, function in sorted(vars(module).items()):
-                if not name.startswith("test_") or not callable(function):
-                    continue
-                for mark in getattr(function, "pytestmark", []):
-                    if mark.name == "parametrize":
-                        for parameter in mark.args[1]:
-                            function(*parameter.values)
-        finally:
-            module.run_top = original
-        cases += recorded
-    return cases
+# Unit configurations that share their sizes with a build. The 4 x 2 shared TLB only counts
+# in the merged figures.
+UNIT_ROWS = {
+    "stlb/small": ("small", "merged"),
+    "stlb/large": ("large", "merged"),
+    "stlb/s4w2": ("merged",),
+    "ptw/walkers_1": ("small", "merged"),
+    "ptw/walkers_2": ("large", "merged"),
+    "iommu_regs/default": ("iommu",),
+    "iommu_wdata/default": ("iommu",),
+    "iommu_resp/default": ("iommu",),
+    "iommu_addr/ar": ("iommu",),
+    "iommu_addr/aw": ("iommu",),
+}
+RUN_FOLDERS = {
+    "top_small_runs": ("small", "merged"),
+    "top_large_runs": ("large", "merged"),
+    "iommu_runs": ("iommu", "iommu core"),
+}
 
 
-def regression_cases(path, cases):
-    seeds = json.loads(Path(path).read_text())
-    modules = {testcase: test_module for _, test_module, testcase in cases}
-    runs = []
-    for testcase in ("RandomTrafficTest", "FenceRandomTest"):
-        if testcase not in seeds or testcase not in modules:
-            raise SystemExit(f"coverage: no seeds or no test for {testcase}")
-        for build in BUILDS:
-            for seed in seeds[testcase]:
-                runs.append((build, modules[testcase], testcase, seed))
-    return runs
+def rows_of(data_file):
+    """The report rows that a coverage data file feeds, from the folder its run used."""
+    parts = data_file.relative_to(DATA_DIR).parts
+    if len(parts) == 3 and parts[0] in RUN_FOLDERS:
+        return RUN_FOLDERS[parts[0]]
+    if len(parts) == 4 and parts[2] == "run":
+        return UNIT_ROWS.get(f"{parts[0]}/{parts[1]}")
+    return None
 
 
-# JOBS
-def log_to(name):
-    """Send this worker's output, and that of the tools it starts, to a log of its own."""
-    log = REPORT_DIR / "logs" / f"{name.replace(' ', '_')}.log"
-    log.parent.mkdir(parents=True, exist_ok=True)
-    sys.stdout.flush()
-    sys.stderr.flush()
-    with open(log, "w") as handle:
-        os.dup2(handle.fileno(), 1)
-        os.dup2(handle.fileno(), 2)
+# TEST RUN
+def run_suite(jobs, paths, ignored):
+    """The pytest suite in coverage builds. Returns pytest's exit status."""
+    for stale in DATA_DIR.rglob(COVERAGE_FILE):
+        stale.unlink()
+    RESULTS.unlink(missing_ok=True)
+    environment = dict(os.environ, BG_COVERAGE="1", BG_BUILD_DIR=str(DATA_DIR))
+    command = [sys.executable, "-m", "pytest", "-n", str(jobs),
+               "-o", f"cache_dir={REPORT_DIR / '.pytest_cache'}",
+               f"--junitxml={RESULTS}", *paths]
+    command += [f"--ignore={path}" for path in ignored]
+    print(" ".join(command[2:]), flush=True)
+    return subprocess.run(command, cwd=ROOT, env=environment).returncode
 
 
-def job_label(job):
-    kind, name, build, _ = job
-    return f"{build or 'unit'} {name}"
-
-
-def run_job(job):
-    """One simulation in a worker process. Returns the job, its error, data file and seconds."""
-    kind, _, _, arguments = job
-    start = time.monotonic()
-    log_to(job_label(job))
-    os.environ["BG_COVERAGE"] = "1"
-    try:
-        if kind == "top":
-            os.environ["BG_BUILD_DIR"] = str(TOP_BUILD_DIR)
-            test_dir = bg_runner.run_top(*arguments)
-        elif kind == "stlb":
-            import test_stlb
-            os.environ["BG_BUILD_DIR"] = str(UNIT_BUILD_DIR)
-            test_stlb.run_stlb(*arguments)
-            test_dir = UNIT_BUILD_DIR / "stlb" / arguments[0] / "run"
+def read_results(failures):
+    """Counts of the JUnit file. A skipped test fails, a known failure is counted apart."""
+    if not RESULTS.exists():
+        failures.append(f"no test results in {RESULTS.relative_to(ROOT)}")
+        return
+    passed = failed = known = 0
+    for case in ElementTree.parse(RESULTS).getroot().iter("testcase"):
+        skipped = case.find("skipped")
+        name = f"{case.get('classname')}::{case.get('name')}"
+        if case.find("failure") is not None or case.find("error") is not None:
+            failed += 1
+            failures.append(f"{name} failed")
+        elif skipped is not None and skipped.get("type") == "pytest.xfail":
+            known += 1
+        elif skipped is not None:
+            failed += 1
+            failures.append(f"{name} skipped: {skipped.get('message', '')}")
         else:
-            import test_ptw
-            os.environ["BG_BUILD_DIR"] = str(UNIT_BUILD_DIR)
-            test_ptw.run_ptw(*arguments)
-            test_dir = UNIT_BUILD_DIR / "ptw" / f"walkers_{arguments[0]}" / "run"
-        error = None
-    except BaseException as failure:  # a failed run is reported, never raised
-        test_dir = None
-        words = [line.strip() for line in str(failure).splitlines() if line.strip()]
-        error = " ".join(words[:2]) if words else type(failure).__name__
-    data = test_dir / bg_runner.COVERAGE_FILE if test_dir else None
-    return job, error, data, time.monotonic() - start
-
-
-def build_top(build):
-    log_to(f"build {build}")
-    os.environ["BG_COVERAGE"] = "1"
-    os.environ["BG_BUILD_DIR"] = str(TOP_BUILD_DIR)
-    try:
-        bg_runner.build_top(build)
-    except BaseException as failure:
-        return build, str(failure) or type(failure).__name__
-    return build, None
-
-
-def make_jobs(regression):
-    import test_ptw
-    import test_stlb
-
-    cases = top_cases()
-    jobs = [("stlb", f"stlb {config}", UNIT_BUILD.get(("stlb", config)), (config,))
-            for config in test_stlb.CONFIGS]
-    jobs += [("ptw", "ptw walkers_2", "large", (2,)),
-             ("ptw", "ptw walkers_1", "small", (1, test_ptw.ONE_WALKER_TESTS))]
-    jobs += [("top", f"{testcase} seed {seed}", build, (build, module, testcase, seed))
-             for build, module, testcase, seed in regression_cases(regression, cases)]
-    jobs += [("top", testcase, build, (build, module, testcase))
-             for build, module, testcase in cases]
-    return jobs
+            passed += 1
+    if passed + failed + known == 0:
+        failures.append("the test run recorded no results")
+    print(f"tests: {passed} passed, {failed} failed, {known} known failures", flush=True)
 
 
 # DATA
@@ -171,8 +131,8 @@ def read_points(path):
     return points
 
 
-def read_info(path):
-    """Line and branch records of the shipped RTL from an lcov file, by file."""
+def read_info(path, folder):
+    """Line and branch records of the RTL files directly in folder, from an lcov file."""
     records = {}
     current = None
     for line in Path(path).read_text().splitlines():
@@ -182,11 +142,10 @@ def read_info(path):
             if not source.is_absolute():
                 source = ROOT / source
             relative = source.resolve().relative_to(ROOT)
-            shipped = relative.parent == Path("rtl") and relative.suffix == ".sv"
-            current = records.setdefault(relative.as_posix(), {"lines": {}, "branches": {}})
-            if not shipped:
-                del records[relative.as_posix()]
-                current = None
+            current = None
+            if relative.parent == Path(folder) and relative.suffix == ".sv":
+                current = records.setdefault(relative.as_posix(),
+                                             {"lines": {}, "branches": {}})
         elif tag == "DA":
             number, count = value.split(",")[:2]
             if current is not None:
@@ -214,22 +173,23 @@ def read_exclusions():
                                            ("file", "lines", "builds", "reason"))
             first, _, last = lines.partition("-")
             if not (ROOT / file).is_file() or not first.isdigit() or \
-                    not (last or first).isdigit() or builds not in ("small", "large", "all") \
-                    or not reason:
+                    not (last or first).isdigit() or \
+                    builds not in ("small", "large", "all", "iommu") or not reason:
                 raise SystemExit(f"coverage: bad exclusion row {row}")
             exclusions.append((file, int(first), int(last or first), builds, reason))
     return exclusions
 
 
-def summarize(records, exclusions, build):
-    """Covered and total lines and branches, with the exclusions that apply to this build."""
+def summarize(records, exclusions, row):
+    """Covered and total lines and branches per file, with the exclusions of this row."""
     def excluded(file, number):
         return any(file == entry[0] and entry[1] <= number <= entry[2] and
-                   entry[3] in ("all", build) for entry in exclusions)
+                   entry[3] in EXCLUSION_ROWS[row] for entry in exclusions)
 
-    totals = {"lines": [0, 0], "branches": [0, 0]}
+    files = {}
     missed = []
     for file, kinds in sorted(records.items()):
+        totals = files.setdefault(file, {"lines": [0, 0], "branches": [0, 0]})
         for number, count in sorted(kinds["lines"].items()):
             if not excluded(file, number):
                 totals["lines"][0] += count > 0
@@ -242,64 +202,11 @@ def summarize(records, exclusions, build):
                 totals["branches"][1] += 1
                 if not count:
                     missed.append(f"{file}:{number} branch {block} {branch}")
-    return totals, missed
+    return files, missed
 
 
 def percent(covered, total):
     return 100.0 * covered / total if total else 0.0
-
-
-# MAIN
-def main():
-    parser = argparse.ArgumentParser(description="Line, branch and cover-point coverage.")
-    parser.add_argument("--jobs", default="auto")
-    parser.add_argument("--regression", default=str(REGRESSION),
-                        help="seed lists of the random regression")
-    options = parser.parse_args()
-    jobs_wanted = os.cpu_count() if options.jobs == "auto" else int(options.jobs)
-    start = time.monotonic()
-
-    REPORT_DIR.mkdir(parents=True, exist_ok=True)
-    os.environ["BG_RUN_ID"] = f"coverage-{os.getpid()}-{int(time.time())}"
-    exclusions = read_exclusions()
-    jobs = make_jobs(options.regression)
-
-    # Longest first, by the times of the last run, and jobs it did not have ahead of all
-    times_file = REPORT_DIR / "times.json"
-    last_times = json.loads(times_file.read_text()) if times_file.exists() else {}
-    jobs.sort(key=lambda job: -last_times.get(job_label(job), float("inf")))
-    times = {}
-    context = multiprocessing.get_context("fork")
-    failures = []
-
-    # Models first, so that every run finds its build stamped for this run
-    with ProcessPoolExecutor(max_workers=min(2, jobs_wanted), mp_context=context) as pool:
-        for build, error in pool.map(build_top, BUILDS):
-            if error:
-                failures.append(f"{build} coverage build failed: {error}")
-    if failures:
-        finish(failures, [], {}, start)
-
-    data = {build: [] for build in BUILDS + ("merged",)}
-    with ProcessPoolExecutor(max_workers=jobs_wanted, mp_context=context) as pool:
-        for job, error, path, seconds in pool.map(run_job, jobs):
-            label = job_label(job)
-            build = job[2]
-            times[label] = round(seconds)
-            print(f"  {'FAIL' if error else 'ok  '} {label} ({seconds:.0f} s)", flush=True)
-            if error:
-                failures.append(f"{label}: {error}")
-            if path is not None and path.exists():
-                data["merged"].append(path)
-                if build:
-                    data[build].append(path)
-            elif not error:
-                failures.append(f"{label}: no coverage data")
-
-    times_file.write_text(json.dumps(times, indent=1) + "\n")
-
-    records, points, point_lines = merge(data, failures)
-    finish(failures, exclusions, records, start, points, point_lines)
 
 
 def merge(data, failures):
@@ -307,27 +214,43 @@ def merge(data, failures):
     cover points back."""
     records = {}
     points = {}
-    point_lines = {}
     for row, paths in data.items():
         if not paths:
-            failures.append(f"no coverage data for {row}")
+            failures.append(f"no coverage data for the {row} row")
             continue
-        raw = REPORT_DIR / f"{row}_raw.dat"
-        merged = REPORT_DIR / f"{row}.dat"
+        name = row.replace(" ", "_")
+        raw = REPORT_DIR / f"{name}_raw.dat"
+        merged = REPORT_DIR / f"{name}.dat"
         verilator_coverage("--write", raw, *paths)
-        by_source(raw, REPORT_DIR / f"{row}_source.dat")
-        verilator_coverage("--write", merged, REPORT_DIR / f"{row}_source.dat")
-        verilator_coverage("--write-info", REPORT_DIR / f"{row}.info", merged)
-        records[row] = read_info(REPORT_DIR / f"{row}.info")
-        points[row] = {}
-        for fields, count in read_points(merged):
-            if fields.get("page", "").startswith(COVER_PAGE):
-                name = fields.get("o", "")
-                points[row][name] = points[row].get(name, 0) + count
-                point_lines[name] = int(fields.get("l", 0))
-    if "merged" in records:
-        verilator_coverage("--annotate", REPORT_DIR / "annotated", REPORT_DIR / "merged.dat")
-    return records, points, point_lines
+        by_source(raw, REPORT_DIR / f"{name}_source.dat")
+        verilator_coverage("--write", merged, REPORT_DIR / f"{name}_source.dat")
+        verilator_coverage("--write-info", REPORT_DIR / f"{name}.info", merged)
+        records[row] = read_info(REPORT_DIR / f"{name}.info", ROWS[row][0])
+        if row != "iommu core":
+            points[row] = read_cover_points(raw, row)
+    for row in ("merged", "iommu"):
+        if row in records:
+            verilator_coverage("--annotate", REPORT_DIR / f"annotated_{row}",
+                               REPORT_DIR / f"{row}.dat")
+    return records, points
+
+
+def read_cover_points(path, row):
+    """Cover point counts by name and source line. The TLB block's come from the bg_cover
+    page, the IOMMU's from every cp_ point in the hierarchy under u_iommu_cover."""
+    found = {}
+    for fields, count in read_points(path):
+        name = fields.get("o", "")
+        if row == "iommu":
+            scopes = fields.get("h", "").split(".")
+            wanted = fields.get("t") == "user" and IOMMU_COVER in scopes and \
+                name.startswith("cp_")
+        else:
+            wanted = fields.get("page", "").startswith(COVER_PAGE)
+        if wanted:
+            total, _ = found.get(name, (0, 0))
+            found[name] = (total + count, int(fields.get("l", 0)))
+    return found
 
 
 def by_source(source, target):
@@ -347,41 +270,64 @@ def by_source(source, target):
     Path(target).write_text("\n".join(lines) + "\n")
 
 
-def finish(failures, exclusions, records, start, points=None, point_lines=None):
-    points = points or {}
-    report = []
+# REPORT
+def cell(covered, total):
+    return f"{covered:>7}/{total:<8} {percent(covered, total):6.1f}%"
+
+
+def finish(failures, exclusions, records, points, start):
+    report = [f"{'RTL':<12} {'lines':>16} {'':>7} {'branches':>16} {'':>7}"]
     missed_lines = []
-    report.append(f"{'shipped RTL':<10} {'lines':>16} {'':>7} {'branches':>16} {'':>7}")
-    for row in BUILDS + ("merged",):
+    units = []
+    for row, (folder, gated) in ROWS.items():
         if row not in records:
             continue
-        totals, missed = summarize(records[row], exclusions, "all" if row == "merged" else row)
-        cells = []
+        files, missed = summarize(records[row], exclusions, row)
+        sums = {kind: [sum(totals[kind][index] for totals in files.values()) for index in (0, 1)]
+                for kind in ("lines", "branches")}
+        note = "" if gated else "  (not held to the target)"
+        report.append(f"{row:<12} {cell(*sums['lines'])} {cell(*sums['branches'])}{note}")
         for kind in ("lines", "branches"):
-            covered, total = totals[kind]
-            cells.append(f"{covered:>7}/{total:<8} {percent(covered, total):6.1f}%")
-            if percent(covered, total) < TARGET_PERCENT:
-                failures.append(f"{row} {kind} {percent(covered, total):.1f}% is under "
-                                f"{TARGET_PERCENT:.0f}%")
-        report.append(f"{row:<10} {cells[0]} {cells[1]}")
+            value = percent(*sums[kind])
+            if gated and value < TARGET_PERCENT:
+                failures.append(f"{row} {kind} {value:.1f}% is under {TARGET_PERCENT:.0f}%")
         missed_lines += [f"{row} {entry}" for entry in missed]
+        if row == "iommu":
+            for source in sorted((ROOT / folder).glob("*.sv")):
+                totals = files.get(source.relative_to(ROOT).as_posix())
+                units.append(f"{source.name:<22} " + (
+                    f"{cell(*totals['lines'])} {cell(*totals['branches'])}" if totals
+                    else "no line or branch points"))
+    if units:
+        report += ["", f"{'IOMMU unit':<22} {'lines':>16} {'':>7} {'branches':>16}"] + units
 
-    if points:
-        names = sorted(set().union(*points.values()), key=lambda name: point_lines[name])
+    # Cover points, each needed in every row that has it
+    tlb = {row: points[row] for row in BUILDS + ("merged",) if row in points}
+    if tlb:
+        names = sorted(set().union(*tlb.values()),
+                       key=lambda name: max(found.get(name, (0, 0))[1] for found in tlb.values()))
         if not names:
-            failures.append("no cover points in the coverage data")
-        report.append("")
-        report.append(f"{'cover point':<34} {'small':>7} {'large':>7} {'merged':>7}")
+            failures.append("no bg_cover points in the TLB block's coverage data")
+        report += ["", f"{'cover point':<34} {'small':>7} {'large':>7} {'merged':>7}"]
         for name in names:
-            counts = [points.get(row, {}).get(name) for row in BUILDS + ("merged",)]
+            counts = [tlb.get(row, {}).get(name, (None, 0))[0] for row in BUILDS + ("merged",)]
             report.append(f"{name:<34} " + " ".join(
                 f"{'-' if count is None else count:>7}" for count in counts))
-            # A point is needed in every build that has it
             for row, count in zip(BUILDS, counts):
                 if count == 0:
                     failures.append(f"cover point {name} missed in the {row} build")
             if counts[1] is None:
                 failures.append(f"cover point {name} missing from the large build")
+    if "iommu" in points:
+        found = points["iommu"]
+        if not found:
+            failures.append(f"no cp_ cover points under {IOMMU_COVER} in the IOMMU's data")
+        report += ["", f"{'IOMMU cover point':<34} {'count':>7}"]
+        for name in sorted(found, key=lambda name: found[name][1]):
+            count = found[name][0]
+            report.append(f"{name:<34} {count:>7}{'' if count else '  missed'}")
+            if not count:
+                failures.append(f"IOMMU cover point {name} missed")
 
     report.append("")
     for file, first, last, builds, reason in exclusions:
@@ -396,6 +342,42 @@ def finish(failures, exclusions, records, start, points=None, point_lines=None):
     (REPORT_DIR / "missed.txt").write_text("\n".join(missed_lines) + "\n")
     print(text, end="")
     sys.exit(1 if failures else 0)
+
+
+# MAIN
+def main():
+    parser = argparse.ArgumentParser(
+        description="The test suite in coverage builds, with its line, branch and cover-point "
+                    "report.")
+    parser.add_argument("--jobs", default=str(os.cpu_count()),
+                        help="pytest-xdist workers")
+    parser.add_argument("--ignore", action="append", default=[],
+                        help="a path that pytest leaves out, which fails the rows it feeds")
+    parser.add_argument("paths", nargs="*", default=DEFAULT_PATHS)
+    options = parser.parse_args()
+    start = time.monotonic()
+
+    REPORT_DIR.mkdir(parents=True, exist_ok=True)
+    exclusions = read_exclusions()
+    failures = []
+    status = run_suite(options.jobs, options.paths, options.ignore)
+    read_results(failures)
+    if status not in (0, 1):
+        failures.append(f"pytest stopped with status {status}")
+    elif status == 1 and not failures:
+        failures.append("pytest failed without recording a failing test")
+
+    data = {row: [] for row in ROWS}
+    for path in sorted(DATA_DIR.rglob(COVERAGE_FILE)):
+        rows = rows_of(path)
+        if rows is None:
+            failures.append(f"coverage data of an unknown run: {path.relative_to(ROOT)}")
+            continue
+        for row in rows:
+            data[row].append(path)
+
+    records, points = merge(data, failures)
+    finish(failures, exclusions, records, points, start)
 
 
 if __name__ == "__main__":
