@@ -9,8 +9,8 @@ IOMMU_FILES := -f rtl/bg_iommu.f -f rtl/bg_iommu_check.f
 BUILD_DIR := build
 
 PYTHON ?= python3
-JOBS ?= auto
-MUTANT_JOBS ?= 4
+JOBS ?= $(shell nproc)
+MUTANT_JOBS ?= $(JOBS)
 NUM_CORES ?= $(shell nproc)
 FLOW_HOME ?=
 

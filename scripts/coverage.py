@@ -15,8 +15,10 @@ EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.csv"
 COVERAGE_FILE = "coverage.dat"
 TARGET_PERCENT = 90.0
 
-# The whole suite and the seeds of the random regression, which make test leaves out.
-DEFAULT_PATHS = ["dv", "dv/top/regression_random.py"]
+# The whole suite and the seeds of the random regression, which make test leaves out. pytest
+# drops a file given beside a folder that holds it, so the regression file is collected by name.
+DEFAULT_PATHS = ["dv"]
+COLLECTED_FILES = "python_files=test_*.py regression_*.py"
 
 # ROWS
 # Each row names the RTL it counts and whether it is held to the target. The IOMMU's core row
@@ -74,7 +76,7 @@ def run_suite(jobs, paths, ignored):
     RESULTS.unlink(missing_ok=True)
     environment = dict(os.environ, BG_COVERAGE="1", BG_BUILD_DIR=str(DATA_DIR))
     command = [sys.executable, "-m", "pytest", "-n", str(jobs),
-               "-o", f"cache_dir={REPORT_DIR / '.pytest_cache'}",
+               "-o", f"cache_dir={REPORT_DIR / '.pytest_cache'}", "-o", COLLECTED_FILES,
                f"--junitxml={RESULTS}", *paths]
     command += [f"--ignore={path}" for path in ignored]
     print(" ".join(command[2:]), flush=True)
