@@ -299,3 +299,86 @@ What the tests leave out:
 - The random test changes leaf PTEs only, and the model's one-image walk relies on it.
 - An overflowed fault queue drops records that the random test then cannot check (3 rounds of
   36).
+
+Coverage
+--------
+
+``make coverage`` measures the IOMMU's own RTL (``rtl/iommu/*.sv``) in its iommu row, from
+every IOMMU top-level test and the unit testbenches of the address channel (AR and AW
+configurations), the register file, the W router and the response unit, in the same pass that
+runs and counts the tests (see Verification, Coverage). The target is 90 % of lines and 90 % of
+branches. The TLB block's units, as the IOMMU instantiates them, are reported apart in the
+iommu core row for information only, because those units are held to the target in the TLB
+block's own rows. ``bg_iommu_top``, ``bg_iommu_pkg`` and the interfaces contain no procedural
+code, so they hold no line or branch point.
+
+These figures come from ``make coverage`` on the current RTL, run with two pytest workers and
+with the QEMU and Spike cross-checks left out, which feed no row.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ``bg_iommu_addr``
+     - 97/97 (100.0 %)
+     - 40/40 (100.0 %)
+   * - ``bg_iommu_cmd``
+     - 33/33 (100.0 %)
+     - 12/12 (100.0 %)
+   * - ``bg_iommu_faultq``
+     - 25/25 (100.0 %)
+     - 11/11 (100.0 %)
+   * - ``bg_iommu_regs``
+     - 97/97 (100.0 %)
+     - 27/27 (100.0 %)
+   * - ``bg_iommu_resp``
+     - 54/54 (100.0 %)
+     - 25/26 (96.2 %)
+   * - ``bg_iommu_slice``
+     - 13/13 (100.0 %)
+     - 6/6 (100.0 %)
+   * - ``bg_iommu_wdata``
+     - 20/20 (100.0 %)
+     - 18/18 (100.0 %)
+   * - all IOMMU units
+     - 339/339 (100.0 %)
+     - 139/140 (99.3 %)
+
+Three lines are excluded in ``dv/coverage/exclusions.csv``, each a default arm kept as the safe
+value that no state encoding can reach.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line
+     - Reason
+   * - ``bg_iommu_cmd.sv`` 85
+     - the four encodings of the 2-bit command state are all named arms
+   * - ``bg_iommu_resp.sv`` 124
+     - the read error state is reset to ``ERROR_IDLE`` and never assigned its fourth encoding
+   * - ``bg_iommu_resp.sv`` 188
+     - the same for the write error state
+
+One branch is missed and stays in the count. In ``bg_iommu_resp.sv`` line 183 the write error
+state waits in ``ERROR_SEND`` while the B slice is full. The address channel raises
+``err_valid`` only once every issued transaction of its channel has completed, so at the top
+level the B slice should be empty whenever an error B is due. We did not prove this. A unit test
+of the response unit that raises ``err_valid`` with two B beats held in the slice would reach
+the branch.
+
+The iommu core row gave 840/851 lines (98.7 %) and 353/355 branches (99.4 %). It misses the
+seven lines of ``bg_pkg`` and ``bg_ptw`` that Verilator never counts (see Verification,
+Coverage), two walkers starting in one cycle in ``bg_axi_rd`` (lines 74 and 75), the default
+arm of the Q-Channel state in ``bg_qchannel`` (lines 70 and 71), and the saturated install and
+scan ages in ``bg_stlb`` (the else branches of lines 527 and 590).
+
+Cover points
+~~~~~~~~~~~~
+
+The IOMMU's cover points are the ``cover property`` items named ``cp_*`` in
+``bg_iommu_cover``, which is bound into ``bg_iommu_top`` as ``u_iommu_cover``. ``make coverage``
+lists each of them with its count and fails when one is missed or when the IOMMU's data holds
+none. The module is not in the repository at this commit, so the run fails on that check and
+no IOMMU cover point is measured.

@@ -906,41 +906,92 @@ once more.
 Coverage
 --------
 
-``make coverage`` builds ``bg_tlb_top`` in both builds and the two unit testbenches with
-Verilator line and user coverage (``--coverage-line --coverage-user``), with assertions on and
-from random initial state as in ``make test``. It runs every top-level test of both builds,
-every unit testbench configuration, and a longer random regression: ``RandomTrafficTest`` and
-``FenceRandomTest`` on both builds, one simulation per seed listed in
-``dv/tests/cases/regression.json``. The simulations are spread over ``JOBS`` processes.
-``verilator_coverage`` merges the data and exports it as lcov. Its line records give the line
-figures, and its branch records (the arms of an if, case or conditional operator) give the
-branch figures.
+``make coverage`` is the test run that CI counts and the coverage measurement in one pass. It
+runs the whole pytest suite with every Verilator model built with line and user coverage
+(``--coverage-line --coverage-user``), with assertions on and from random initial state as in
+``make test``, and adds the random regression: ``RandomTrafficTest`` and ``FenceRandomTest``
+on both builds, one simulation per seed listed in ``dv/tests/cases/regression.json``
+(``dv/top/regression_random.py``, which ``make test`` does not collect). The items are spread
+over ``JOBS`` pytest-xdist workers, by default the number of cores that ``nproc`` reports. The
+JUnit file goes to ``build/coverage/results.xml``. ``make test`` stays as the developers' run
+without coverage builds.
 
-We count only the shipped RTL (``rtl/*.sv``), so checkers, binds and ``rtl/asap7`` are left
-out. A point is counted by its source position, summed over instances, parameter sets and
-testbenches, because Verilator names a copy of each module per parameter set and the lcov
-export would report those copies as branches. A build's figures take its top-level runs and the
-unit configurations of its sizes. The 4 x 2 shared TLB counts in the merged figures only.
+Every simulation writes its data file into its own run folder under ``build/cov``, and the
+folder decides which rows of the report the file feeds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - RTL counted
+     - Runs
+     - Target
+   * - small
+     - ``rtl/*.sv``
+     - top-level tests of the small build, the 32 x 4 shared-TLB and one-walker unit
+       configurations
+     - 90 %
+   * - large
+     - ``rtl/*.sv``
+     - top-level tests of the large build, the 128 x 4 shared-TLB and two-walker unit
+       configurations
+     - 90 %
+   * - merged
+     - ``rtl/*.sv``
+     - both of the above and the 4 x 2 shared TLB
+     - 90 %
+   * - iommu
+     - ``rtl/iommu/*.sv``
+     - every IOMMU top-level test, and the unit testbenches of the address channel (AR and AW),
+       register file, W router and response unit
+     - 90 %
+   * - iommu core
+     - ``rtl/*.sv``
+     - every IOMMU top-level test
+     - none
+
+The iommu core row shows the TLB block's units as the IOMMU instantiates them. It is given for
+information only, because those units are held to the target in the first three rows. Checkers,
+binds and ``rtl/asap7`` are never counted. The report also gives the figures of each IOMMU unit
+and names the files that hold no line or branch point (``bg_iommu_top``, ``bg_iommu_pkg`` and
+the interfaces, which contain only declarations and continuous assignments).
+
+``verilator_coverage`` merges each row's data and exports it as lcov. Its line records give the
+line figures, and its branch records (the arms of an if, case or conditional operator) give the
+branch figures. A point is counted by its source position, summed over instances, parameter sets
+and testbenches, because Verilator names a copy of each module per parameter set and the lcov
+export would report those copies as branches.
 
 The target fails when any of these holds:
 
-- lines or branches are under 90 % in either build or merged,
-- a run fails, or leaves no results or no coverage data,
-- a data file or an lcov record cannot be parsed,
-- a cover point is not hit in a build that has it.
+- lines or branches of a row with a target are under 90 %,
+- a test fails or is skipped, pytest stops with an error, or the run records no results,
+- a row gets no data, a data file comes from a run folder that no row claims, or a data file or
+  an lcov record cannot be parsed,
+- a cover point of ``bg_cover`` is not hit in a build that has it,
+- the IOMMU's data holds no ``cp_`` point under ``u_iommu_cover``, or one of them is not hit.
 
-Exclusions are listed in ``dv/coverage/exclusions.csv`` with the file, the line range, the
-builds they apply to and the reason. Only code that no build can reach, or that is live only in
-the other build, may be listed, and the merged figures apply only exclusions for all builds.
-The report is printed and written to ``build/coverage/report.txt``, and the uncovered lines and
-branches go to ``build/coverage/missed.txt``.
+A known failure listed in ``dv/known_issues.py`` is counted apart and does not fail the target.
+``COVERAGE_ARGS`` hands paths or ``--ignore`` options to the script for a partial run, and the
+rows that then get no data fail.
+
+Exclusions are listed in ``dv/coverage/exclusions.csv`` with the file, the line range, the rows
+they apply to (``small``, ``large``, ``all`` for the TLB block's rows, ``iommu`` for the IOMMU's
+rows) and the reason. Only code that cannot be reached in those rows, or that is kept as a safe
+value and is never meant to run, may be listed. Code that a test merely misses stays in the
+count. The report is printed and written to ``build/coverage/report.txt``, the uncovered lines
+and branches go to ``build/coverage/missed.txt``, and annotated sources of the merged and iommu
+rows go to ``build/coverage/annotated_merged`` and ``build/coverage/annotated_iommu``.
 
 Cover points
 ~~~~~~~~~~~~
 
-The cover points are ``cover property`` statements in ``bg_cover``, which is bound into
-``bg_tlb_top`` and reads the units through the bind's connections. Verilator counts them as
-user coverage, and the script reads the counts from the merged database.
+The TLB block's cover points are ``cover property`` statements in ``bg_cover``, which is bound
+into ``bg_tlb_top`` and reads the units through the bind's connections. Verilator counts them
+as user coverage, and the script reads the counts from each row's merged database. The IOMMU's
+are read in the same way, as every ``cp_`` point in the hierarchy under ``u_iommu_cover``, the
+instance of ``bg_iommu_cover`` bound into ``bg_iommu_top``. The script takes whatever points
+it finds there, so the list follows that module (see IOMMU verification, Coverage).
 
 .. list-table::
    :header-rows: 1
@@ -979,9 +1030,11 @@ user coverage, and the script reads the counts from the merged database.
 Results
 ~~~~~~~
 
-These are the figures of ``make coverage`` on the current RTL, as the README (Bluegrass-TLB,
-Measured results) gives them. They were not taken again for this note, and the merged figures
-of that run are not recorded.
+We ran ``make coverage`` on the current RTL with two pytest workers (``JOBS=2``) on a shared
+machine, with the QEMU and Spike cross-checks left out (``COVERAGE_ARGS="--ignore dv/qemu"``),
+because the spike package was not installed there. The cross-checks feed no row. All 292 items
+passed in 18.5 minutes, and the target failed on one check only: the IOMMU's data holds no
+cover point (see IOMMU verification, Coverage).
 
 .. list-table::
    :header-rows: 1
@@ -989,15 +1042,26 @@ of that run are not recorded.
    * - Figure
      - small
      - large
+     - merged
+     - iommu
    * - lines
-     - 836/843 (99.2 %)
-     - 843/850 (99.2 %)
+     - 837/844 (99.2 %)
+     - 844/851 (99.2 %)
+     - 844/851 (99.2 %)
+     - 339/339 (100.0 %)
    * - branches
      - 351/351 (100.0 %)
      - 355/355 (100.0 %)
+     - 355/355 (100.0 %)
+     - 139/140 (99.3 %)
    * - cover points hit
      - 69 of 69
      - 70 of 70
+     - 70 of 70
+     - none measured
+
+The iommu core row, which has no target, gave 840/851 lines (98.7 %) and 353/355 branches
+(99.4 %).
 
 Known limits of the figures:
 
