@@ -32,6 +32,7 @@ BLOCKS = {
         # Outside CI every row also runs against the top-level tests, quick and broad ones
         # first, and the first failing test ends the row.
         "top_tests": [
+            "dv/iommu/test_iommu_control.py::test_registers[iommu-RegisterMapTest]",
             "dv/iommu/test_iommu.py::test_iommu[iommu-StreamingTest]",
             "dv/iommu/test_iommu.py::test_iommu[iommu-FaultTest]",
             "dv/iommu/test_iommu.py::test_iommu[iommu-WriteOrderTest]",

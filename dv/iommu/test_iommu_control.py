@@ -38,3 +38,9 @@ def test_reset(build, testcase):
                                                   builds=("iommu",)))
 def test_activity(build, testcase):
     run_iommu("iommu_activity_tests", testcase)
+
+
+@pytest.mark.parametrize("build, testcase", cases("iommu_register_tests", ["RegisterMapTest"],
+                                                  builds=("iommu",)))
+def test_registers(build, testcase):
+    run_iommu("iommu_register_tests", testcase)
