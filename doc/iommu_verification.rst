@@ -200,9 +200,10 @@ prints its figures as ``METRIC`` lines.
        write's W beats dropped) with their records read back and ``irq``, and an address and
        PSCID command after the walked page is remapped
 
-Commands, Q-Channel, reset and idle activity are tested in ``dv/iommu/command_tests.py``,
-``dv/iommu/iommu_qchannel_tests.py``, ``dv/iommu/iommu_reset_tests.py`` and
-``dv/iommu/iommu_activity_tests.py``, run by ``dv/iommu/test_iommu_control.py`` with their
+Commands, Q-Channel, reset, idle activity and the register map are tested in
+``dv/iommu/command_tests.py``, ``dv/iommu/iommu_qchannel_tests.py``,
+``dv/iommu/iommu_reset_tests.py``, ``dv/iommu/iommu_activity_tests.py`` and
+``dv/iommu/iommu_register_tests.py``, run by ``dv/iommu/test_iommu_control.py`` with their
 settings in ``dv/tests/cases/iommu_control.json``.
 
 .. list-table::
@@ -237,6 +238,17 @@ settings in ``dv/tests/cases/iommu_control.json``.
    * - ``IdleActivityTest``
      - no SRAM, walker, walk-cache or PTE read enable high or toggling in 1,000 idle cycles
        after traffic, a fault and a command (see Idle activity)
+   * - ``RegisterMapTest``
+     - every listed register after reset, each read-write field written with ones, two
+       patterns and zeros, the context shadow, writes of ones to the read-only and write-only
+       registers, 97 unlisted words (every one below 0x100, offsets that share their low bits
+       with a listed register, 0xFFC and 24 drawn at random) read before and after a write of
+       ones, and the overflow flag, CMD_ERROR and CMD_DONE kept by writes of 0 and of their
+       other bits and cleared by a 1 in their own bit, with ``irq`` under one enable
+
+The interface gives no read value for the write-only CMD and FQ_POP, so ``RegisterMapTest``
+expects 0 from them, as from an unlisted offset. Its expected words are written in the test
+from the register table, and the scoreboard's fault queue replay checks the same reads.
 
 ``CornerCoverTest`` drives the situations of the cover points on purpose, with the same
 scoreboard and model checks as every other test. It is in ``dv/iommu/iommu_corner_tests.py``,
@@ -690,8 +702,9 @@ testbench that catches it, and ``make mutants`` runs those in CI. The table reco
 killed there and rows 20 and 28 waived, as reset values that are never read.
 
 Outside CI, ``make mutants-top-iommu`` (which ``make mutants-top`` also runs) applies every
-row, the waived ones included, to a copy and runs the 14 top-level tests on it until one
-fails. They run in this order, quick and broad ones first: ``StreamingTest``, ``FaultTest``,
+row, the waived ones included, to a copy and runs the 15 top-level tests on it until one
+fails. They run in this order, quick and broad ones first: ``RegisterMapTest``,
+``StreamingTest``, ``FaultTest``,
 ``WriteOrderTest``, ``LatencyTest``, ``MissTogetherTest``, ``CommandFormsTest``,
 ``CommandBusyTest``, ``CommandDrainTest``, ``OrderingCounterexampleTest``, ``QChannelTest``,
 ``ResetTest``, ``ContextChangeTest``, ``RemapTest`` and ``RandomTest``.
@@ -699,14 +712,19 @@ fails. They run in this order, quick and broad ones first: ``StreamingTest``, ``
 A row is killed only by a failing test, that is by an assertion of a bound checker, a
 scoreboard or register mismatch, or the testbench's watchdog (a transaction or command not
 answered within its cycle limit). A build error or a wall-clock time-out of 900 s is no kill,
-and any other failure is recorded as it is. The unmutated copy passed all 14 tests first. The
-outcome is kept beside the unit result, in the table's ``top_test`` and ``top_status``
+and any other failure is recorded as it is. The unmutated copy must pass every test first.
+The outcome is kept beside the unit result, in the table's ``top_test`` and ``top_status``
 columns.
 
 We ran all 30 rows once on the RTL of this commit, two at a time on a shared eight-core
-machine, in 26 minutes. Row 24 was then run alone once more, after command time-outs were
-counted as watchdog kills rather than scoreboard mismatches, and failed with the same test
-and message. No row hit a build error or a time-out.
+machine, in 26 minutes, with the 14 tests that came before ``RegisterMapTest``. Row 24 was then
+run alone once more, after command time-outs were counted as watchdog kills rather than
+scoreboard mismatches, and failed with the same test and message. No row hit a build error or
+a time-out. Rows 12 and 26 survived that run and were run again, one at a time, with
+``scripts/mutants.py --block iommu run 12 26 --top --jobs 1 --record`` and its default
+wall-clock limit of 1,800 s, once ``RegisterMapTest`` had been added. The unmutated copy passed
+all 15 tests in 134 s, and ``RegisterMapTest`` killed both rows. The other 28 rows were not run
+again with it, so their first failing test is still the one of the 14-test run.
 
 .. list-table::
    :header-rows: 1
@@ -716,19 +734,17 @@ and message. No row hit a build error or a time-out.
    * - killed by an assertion
      - 20 (1, 3, 4, 5, 6, 9, 10, 13, 14, 15, 16, 17, 19, 21, 22, 23, 25, 27, 29, 30)
    * - killed by a scoreboard or register mismatch
-     - 5 (2, 7, 8, 11, 18)
+     - 7 (2, 7, 8, 11, 12, 18, 26)
    * - killed by the watchdog
      - 1 (24)
    * - survived, waived in the table
      - 2 (20, 28)
-   * - survived
-     - 2 (12, 26)
 
-``StreamingTest`` was the first failure of 13 rows and ``FaultTest`` of 8. ``LatencyTest``,
-``CommandFormsTest``, ``CommandBusyTest``, ``OrderingCounterexampleTest`` and ``ResetTest``
-each took one row. Of the 20 assertion kills, 3 came from the port checkers (AXI, APB and
-``bg_iommu_port_checker``), 6 from the channel order checkers and 11 from a unit's own checker
-bound inside the top level. For those 11 the first sign was internal, and we did not measure
+``StreamingTest`` was the first failure of 13 rows, ``FaultTest`` of 8 and ``RegisterMapTest``
+of 2. ``LatencyTest``, ``CommandFormsTest``, ``CommandBusyTest``,
+``OrderingCounterexampleTest`` and ``ResetTest`` each took one row. Of the 20 assertion kills,
+3 came from the port checkers (AXI, APB and ``bg_iommu_port_checker``), 6 from the channel
+order checkers and 11 from a unit's own checker bound inside the top level. For those 11 the first sign was internal, and we did not measure
 whether the scoreboard would have failed later.
 
 .. list-table::
@@ -784,8 +800,8 @@ whether the scoreboard would have failed later.
      - fault record cause 7 where 5 was expected
    * - 12
      - ``bg_iommu_regs``
-     - none
-     - survived
+     - ``RegisterMapTest``
+     - CMD read 0xFFFFFFFF after reset, 0 expected
    * - 13
      - ``bg_iommu_wdata``
      - ``FaultTest``
@@ -840,8 +856,8 @@ whether the scoreboard would have failed later.
      - ``u_camera_order.old_zero_exact``
    * - 26
      - ``bg_iommu_regs``
-     - none
-     - survived
+     - ``RegisterMapTest``
+     - overflow flag cleared by a write of 0 to FQ_STATUS
    * - 27
      - ``bg_iommu_addr``
      - ``StreamingTest``
@@ -859,19 +875,19 @@ whether the scoreboard would have failed later.
      - ``StreamingTest``
      - ``u_camera_write_order.w_path_depth``
 
-Two rows that the register file's unit testbench kills pass every top-level test. From a
-read of the test sources, the top-level tests read only listed registers and write FQ_STATUS
-only with bit 8 set, so neither fault reaches a check:
+Rows 12 and 26, which the register file's unit testbench kills, passed the other 14 top-level
+tests, because those read only listed registers and write FQ_STATUS only with bit 8 set.
+``RegisterMapTest`` was written for them and kills both:
 
-- Row 12 (``bg_iommu_regs``, default arm of the read mux) makes a read of an unlisted offset
-  return 0xFFFFFFFF where the interface gives 0. Reads of the write-only CMD and FQ_POP
-  change the same way. A test that reads a few unlisted words (0x00C, 0x04C, 0xFFC) and
-  expects 0 would show it.
+- Row 12 (``bg_iommu_regs``, default arm of the read mux) makes every unlisted offset and the
+  write-only CMD and FQ_POP read 0xFFFFFFFF. The first mismatch was CMD after reset, whose
+  read value we take as 0 without the interface stating it. The same run also failed on every
+  unlisted word it read (0x00C first), where the interface gives 0, so the kill does not rest
+  on the write-only reads alone.
 - Row 26 (``bg_iommu_regs``, overflow clear) clears the fault queue's overflow flag on every
-  write of FQ_STATUS, whatever bit 8 holds. The tests clear the flag only by writing 1. A
-  test that overflows the queue, writes 0 to FQ_STATUS and expects FQ_STATUS[8] and
-  IRQ_STATUS[1] still set, and ``irq`` still high with only the FQ_OVERFLOW enable set, would
-  show it.
+  write of FQ_STATUS, whatever bit 8 holds. After a write of 0 to FQ_STATUS with the queue
+  overflowed, IRQ_STATUS read 0x1 and FQ_STATUS 0x8 where 0x3 and 0x108 were expected, and
+  ``irq`` was low with only the FQ_OVERFLOW enable set.
 
 Rows 20 and 28 survived every top-level test, as their waivers expect, since the reset value
 they change is overwritten before anything reads it. Their survival is consistent with
