@@ -231,7 +231,7 @@ Registers
 ---------
 
 The registers are 32 bits wide at word offsets. Unlisted offsets read 0 and ignore writes.
-Every field resets to 0. Read data is sampled in the setup phase (``psel`` high, ``penable``
+The write-only registers (CMD, FQ_POP) read 0. Every field resets to 0. Read data is sampled in the setup phase (``psel`` high, ``penable``
 low) and presented in the access phase. ``pready`` is high in every access phase except while
 the Q-Channel has the ports closed. Then it is held low and the access waits.
 

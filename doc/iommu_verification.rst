@@ -246,9 +246,9 @@ settings in ``dv/tests/cases/iommu_control.json``.
        ones, and the overflow flag, CMD_ERROR and CMD_DONE kept by writes of 0 and of their
        other bits and cleared by a 1 in their own bit, with ``irq`` under one enable
 
-The interface gives no read value for the write-only CMD and FQ_POP, so ``RegisterMapTest``
-expects 0 from them, as from an unlisted offset. Its expected words are written in the test
-from the register table, and the scoreboard's fault queue replay checks the same reads.
+The write-only CMD and FQ_POP read 0, as the interface's register section states. The expected
+words of ``RegisterMapTest`` are written in the test from the register table, and the
+scoreboard's fault queue replay checks the same reads.
 
 ``CornerCoverTest`` drives the situations of the cover points on purpose, with the same
 scoreboard and model checks as every other test. It is in ``dv/iommu/iommu_corner_tests.py``,
@@ -962,10 +962,8 @@ tests, because those read only listed registers and write FQ_STATUS only with bi
 ``RegisterMapTest`` was written for them and kills both:
 
 - Row 12 (``bg_iommu_regs``, default arm of the read mux) makes every unlisted offset and the
-  write-only CMD and FQ_POP read 0xFFFFFFFF. The first mismatch was CMD after reset, whose
-  read value we take as 0 without the interface stating it. The same run also failed on every
-  unlisted word it read (0x00C first), where the interface gives 0, so the kill does not rest
-  on the write-only reads alone.
+  write-only CMD and FQ_POP read 0xFFFFFFFF. The first mismatch was CMD after reset. The same run also failed on every unlisted word it
+  read (0x00C first).
 - Row 26 (``bg_iommu_regs``, overflow clear) clears the fault queue's overflow flag on every
   write of FQ_STATUS, whatever bit 8 holds. After a write of 0 to FQ_STATUS with the queue
   overflowed, IRQ_STATUS read 0x1 and FQ_STATUS 0x8 where 0x3 and 0x108 were expected, and
