@@ -296,10 +296,15 @@ module bg_miss_tracker_formal
   // With two walkers a slot that is not the oldest can retry, and a slot that is not queued can
   // start a walk while the oldest retries. The queued count then takes only the starts in cycles
   // where the slot is in SLOT_WAIT, and a retrying slot has fewer slots queued ahead of it than
-  // free walkers. The remaining assertions are induction lemmas.
+  // free walkers. With the walkers tied to the harts, each hart's two slots see their own walker
+  // as the one-walker job sees its walker, so only slots of the same hart count as ahead, and
+  // only the own walker's free cycles and starts count. The remaining assertions are induction
+  // lemmas.
   if (CHECK_BOUNDS) begin : g_bounds
     localparam int unsigned AGE_WIDTH = 8;
     localparam int unsigned ROUND_BOUND = GRANT_BOUND + 3;  // WAIT, IDLE and LOOKUP of one retry
+    localparam bit ONE_WALKER = (NUM_WALKERS == 1) || WALKER_PER_HART;  // per slot
+    localparam int unsigned SHARING = WALKER_PER_HART ? NUM_PORTS / NUM_HARTS : NUM_PORTS;
 
     typedef logic [AGE_WIDTH-1:0] age_t;
 
@@ -310,7 +315,8 @@ module bg_miss_tracker_formal
     logic [NUM_PORTS-1:0] requesting;
     logic [NUM_PORTS-1:0][1:0] lookups;
     logic walker_free;
-    logic counted;  // a walker free and no fence running
+    logic [NUM_PORTS-1:0] counted;  // a walker free for the slot and no fence running
+    logic [NUM_PORTS-1:0][NUM_PORTS-1:0] rival;  // slots that share the slot's walkers
     logic accept_q;
     age_t [NUM_PORTS-1:0] ahead;  // queued slots ahead of this one
     age_t [NUM_PORTS-1:0] grant_wait_q;
@@ -333,9 +339,13 @@ module bg_miss_tracker_formal
       for (int walker = 0; walker < NUM_WALKERS; walker++) begin
         walker_free = walker_free || (phase_q[walker] == WALKER_IDLE);
       end
-      counted = walker_free && !running_q;
-      order   = u_miss_tracker.older_q;
+      order = u_miss_tracker.older_q;
       for (int port = 0; port < NUM_PORTS; port++) begin
+        if (WALKER_PER_HART) counted[port] = (phase_q[port/2] == WALKER_IDLE) && !running_q;
+        else counted[port] = walker_free && !running_q;
+        for (int other = 0; other < NUM_PORTS; other++) begin
+          rival[port][other] = !WALKER_PER_HART || ((other / 2) == (port / 2));
+        end
         queued[port]     = u_miss_tracker.queued_q[port];
         attached[port]   = u_miss_tracker.slot_state_q[port] == 2'd3;
         fresh[port]      = pend_valid[port] && !queued[port] && !attached[port];
@@ -345,7 +355,7 @@ module bg_miss_tracker_formal
       for (int port = 0; port < NUM_PORTS; port++) begin
         ahead[port] = '0;
         for (int other = 0; other < NUM_PORTS; other++) begin
-          if ((other != port) && queued[other] && order[other][port]) begin
+          if ((other != port) && rival[port][other] && queued[other] && order[other][port]) begin
             ahead[port] = ahead[port] + 1'b1;
           end
         end
@@ -413,20 +423,21 @@ module bg_miss_tracker_formal
 
         if (!rst_n || !queued[port] || accept_any) begin
           queue_starts_q[port] <= '0;
-        end else if ((|walker_start) && ((NUM_WALKERS == 1) ||
-                                         (u_miss_tracker.slot_state_q[port] == 2'd2))) begin
+        end else if (WALKER_PER_HART ? walker_start[port/2] :
+                     ((|walker_start) && ((NUM_WALKERS == 1) ||
+                                          (u_miss_tracker.slot_state_q[port] == 2'd2)))) begin
           queue_starts_q[port] <= older(queue_starts_q[port]);
         end
 
         if (!rst_n || !queued[port] || accept_any) free_total_q[port] <= '0;
-        else if (counted) free_total_q[port] <= older(free_total_q[port]);
+        else if (counted[port]) free_total_q[port] <= older(free_total_q[port]);
 
         // Only the oldest slot retries while a walker is free, so only its cycles count.
         if (!rst_n || !oldest[port] || accept_any) begin
           round_free_q[port] <= '0;
         end else if (u_miss_tracker.slot_state_q[port] == 2'd2) begin
-          round_free_q[port] <= age_t'(counted);
-        end else if (counted) begin
+          round_free_q[port] <= age_t'(counted[port]);
+        end else if (counted[port]) begin
           round_free_q[port] <= older(round_free_q[port]);
         end
       end
@@ -449,7 +460,7 @@ module bg_miss_tracker_formal
           if (queued[port]) begin
             bound_queue_starts : assert (int'(queue_starts_q[port]) <= QUEUE_STARTS);
           end
-          if (queued[port] && counted) begin
+          if (queued[port] && counted[port]) begin
             bound_free_total : assert (int'(free_total_q[port]) <= FREE_TOTAL);
           end
 
@@ -481,6 +492,14 @@ module bg_miss_tracker_formal
             if (queued[port]) begin
               assert (int'(queue_starts_q[port]) + int'(ahead[port]) <= NUM_PORTS - 1);
             end
+          end else if (WALKER_PER_HART) begin
+            if (attached[port]) begin
+              assert (phase_q[u_miss_tracker.slot_walker_q[port]] == WALKER_WALK);
+              assert (attach_wait_q[port] <= walk_wait_q[u_miss_tracker.slot_walker_q[port]]);
+            end
+            if (queued[port]) begin
+              assert (int'(queue_starts_q[port]) + int'(ahead[port]) <= SHARING - 1);
+            end
           end else begin
             if (attached[port]) begin
               assert (phase_q[u_miss_tracker.slot_walker_q[port]] == WALKER_WALK);
@@ -501,8 +520,8 @@ module bg_miss_tracker_formal
           if (lookups[port] == 2'd2) assert ((state == 2'd1) || (state == 2'd3));
           if (((lookups[port] == 2'd1) && (state == 2'd0)) ||
               ((lookups[port] == 2'd2) && (state == 2'd1))) begin
-            if (NUM_WALKERS == 1) begin
-              assert (oldest[port] && counted);
+            if (ONE_WALKER) begin
+              assert (oldest[port] && counted[port]);
             end else begin
               assert (queued[port] && !running_q);
               assert (int'(ahead[port]) < int'(u_miss_tracker.free_count));
@@ -517,13 +536,13 @@ module bg_miss_tracker_formal
               assert (int'(round_free_q[port]) <= int'(grant_wait_q[port]) + 1);
             end
             if (state == 2'd1) assert (int'(round_free_q[port]) <= GRANT_BOUND + 2);
-            if (round_free_q[port] != '0) assert (counted);
+            if (round_free_q[port] != '0) assert (counted[port]);
           end
           if (queued[port]) begin
             for (int other = 0; other < NUM_PORTS; other++) begin
-              if (oldest[other]) begin
+              if (oldest[other] && rival[port][other]) begin
                 assert (int'(free_total_q[port]) <=
-                        ROUND_BOUND * (NUM_PORTS - 1 - int'(ahead[port])) +
+                        ROUND_BOUND * (SHARING - 1 - int'(ahead[port])) +
                         int'(round_free_q[other]));
               end
             end
