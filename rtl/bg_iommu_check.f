@@ -23,3 +23,5 @@ rtl/iommu/check/bg_iommu_order_checker.sv
 rtl/iommu/check/bg_iommu_order_bind.sv
 rtl/iommu/check/bg_iommu_write_order_checker.sv
 rtl/iommu/check/bg_iommu_write_order_bind.sv
+rtl/iommu/check/bg_iommu_bound_checker.sv
+rtl/iommu/check/bg_iommu_bound_bind.sv

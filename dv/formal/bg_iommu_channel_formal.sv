@@ -8,7 +8,11 @@ module bg_iommu_channel_formal
     parameter int unsigned MAX_LEN    = 1,
     parameter int unsigned PPN_BITS   = 2,
     parameter int unsigned DATA_BITS  = 2,
-    parameter int unsigned LEN_BITS   = $clog2(MAX_LEN + 1)
+    parameter int unsigned LEN_BITS   = $clog2(MAX_LEN + 1),
+
+    // Response bound, in cycles not blocked by a neighbour
+    parameter bit          CHECK_BOUND = 1'b0,
+    parameter int unsigned STEP_BASE   = 3
 ) (
     input logic clk,
     input logic rst_n,
@@ -412,6 +416,51 @@ module bg_iommu_channel_formal
       .old_zero      (drain_bus.old_zero),
       .open          (channel_open)
   );
+
+  // RESPONSE BOUND
+  // Every neighbour is free. The burst check only decides between an error and a translation,
+  // as a mode or a fault does, so the bound job fixes the burst to one that never crosses its
+  // page.
+  if (CHECK_BOUND) begin : g_bound
+    always_comb begin
+      assume ((ar_offset == '0) && (ar_size == '0) && (ar_burst == AXI_BURST_INCR));
+    end
+
+    bg_iommu_bound_checker #(
+        .ID_WIDTH  (ID_WIDTH),
+        .IS_WRITE  (1'b0),
+        .DEPTH     (OPEN_BOUND),
+        .LEN_WIDTH (LEN_BITS),
+        .AGE_WIDTH (7),
+        .STEP_BASE (STEP_BASE)
+    ) u_bound_checker (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .s_axvalid     (ar_valid),
+        .s_axready     (s_axready),
+        .s_axid        (ar_id),
+        .s_axlen       (AXI_LEN_WIDTH'(ar_len)),
+        .core_rsp_valid(core_rsp_valid),
+        .core_rsp_ready(core_rsp_ready),
+        .core_rsp_error(u_ar.take_error),
+        .m_axvalid     (m_axvalid),
+        .m_axready     (m_axready),
+        .m_valid       (m_rvalid),
+        .m_ready       (m_rready),
+        .m_id          (down_r_id),
+        .m_last        (m_rlast),
+        .s_valid       (s_rvalid),
+        .s_ready       (r_ready),
+        .s_id          (s_rid),
+        .s_last        (s_rlast),
+        .s_wvalid      (1'b0),
+        .s_wready      (1'b0),
+        .s_wlast       (1'b0),
+        .m_wvalid      (1'b0),
+        .m_wready      (1'b0),
+        .m_wlast       (1'b0)
+    );
+  end
 
   // REACHABILITY
   // A newer translation waits behind the drain and issues after the command completes.
