@@ -197,8 +197,9 @@ module bg_iommu_bound_checker
   assign blocked     = core_wait || issue_wait || down_wait || up_wait || w_up_wait || w_down_wait;
 
   // STEPS OF THE OLDEST
-  // A step ends when one of the oldest transaction's own events happens (take, issue, last
-  // downstream response beat, last W beat upstream or downstream), so it has at most six.
+  // A step ends at one of the oldest transaction's own events (take, issue, last downstream
+  // response beat, last W beat upstream or downstream), so a read has at most four steps and a
+  // write six.
   logic [5:0] step;
   logic [5:0] step_q;
   logic       step_changed;
