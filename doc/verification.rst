@@ -429,13 +429,34 @@ The properties fall into four groups:
      - prove, abc pdr
      - unbounded
      - PASS, 32 s
-   * - ``stlb_bound``
+   * - ``stlb_bound_fence``
      - ``bg_stlb``, SRAM as flops
      - 2 sets x 2 ways, 1 walker
-     - grant, install and fence bounds
+     - fence bound
      - prove, abc pdr
      - unbounded
-     - PASS, 795 s
+     - PASS, 37 s
+   * - ``stlb_bound_install``
+     - ``bg_stlb``, SRAM as flops
+     - 2 sets x 2 ways, 1 walker
+     - install bound
+     - prove, abc pdr
+     - unbounded
+     - PASS, 21 s
+   * - ``stlb_bound_grant01``
+     - ``bg_stlb``, SRAM as flops
+     - 2 sets x 2 ways, 1 walker
+     - grant bounds of ports 0 and 1
+     - prove, abc pdr
+     - unbounded
+     - PASS, 100 s
+   * - ``stlb_bound_grant23``
+     - ``bg_stlb``, SRAM as flops
+     - 2 sets x 2 ways, 1 walker
+     - grant bounds of ports 2 and 3
+     - prove, abc pdr
+     - unbounded
+     - PASS, 88 s
    * - ``miss_tracker_bound``
      - ``bg_miss_tracker``
      - 1 walker, shared TLB and ports abstract
@@ -461,7 +482,7 @@ The properties fall into four groups:
    * - ``stlb_bound_walkers``
      - ``bg_stlb``, SRAM as flops
      - 2 sets x 2 ways, 2 walkers
-     - as ``stlb_bound``
+     - as the four ``stlb_bound_*`` jobs together
      - prove, abc pdr
      - unbounded
      - PASS, 3,986 s
@@ -472,6 +493,13 @@ The properties fall into four groups:
      - prove, smtbmc yices
      - unbounded (k-induction, k = 3)
      - PASS, 15 s
+   * - ``miss_tracker_bound_tied``
+     - ``bg_miss_tracker`` with ``WALKER_PER_HART``
+     - 2 walkers tied to the harts, shared TLB and ports abstract
+     - as ``miss_tracker_bound``, counted per hart's walker
+     - prove, smtbmc yices
+     - unbounded (k-induction, k = 3)
+     - PASS, 6 s
    * - ``port_bound_walkers``
      - ``bg_port`` with ``bg_utlb``
      - 4 micro-TLB entries, queue of 2
@@ -484,9 +512,18 @@ The properties fall into four groups:
 ``progress_reach``, ``stlb_walkers`` and ``stlb_bound_walkers``, which take most of the proof
 time and run with ``make formal-extra`` outside CI. Every invariant keeps a proof in ``make
 formal``: fence order in ``port``, ``stlb``, ``ptw`` and ``walk_cache``, no multi-hit in
-``port``, ``stlb`` and ``walk_cache``, and the response bound in ``miss_tracker`` and the four
+``port``, ``stlb`` and ``walk_cache``, and the response bound in ``miss_tracker`` and the
 ``*_bound`` jobs. The response bound with two walkers also rests on ``stlb_walkers`` and
 ``stlb_bound_walkers``, which run outside CI.
+
+The shared-TLB bounds were proved by one job, ``stlb_bound``, which took 436 s on its own at a
+load average of 1 to 14 and ended last in the formal stage of CI. We split it into four jobs that
+keep its harness, sizes, limits and assumed ``stlb`` properties, and each job proves one group of
+its six assertions and removes the others (it does not assume them). On the same machine, two
+jobs at a time at a load average of about 14, they took 37 s (``stlb_bound_fence``), 21 s
+(``stlb_bound_install``), 100 s (``stlb_bound_grant01``) and 88 s (``stlb_bound_grant23``).
+The grant bounds of all four ports in one job took 248 s. Below, ``stlb_bound`` stands for the
+four jobs together.
 
 The times above were taken one job at a time, or two at a time, with ``make formal-<job>`` on
 a machine with a load average of 15 to 23 on 8 cores. The ``stlb`` and ``miss_tracker_bound``
@@ -621,6 +658,22 @@ waited (at most 4), each at most 10 + 17 = 27 cycles from start to release, so t
 most 6 x 27 / 2 = 81 such cycles. The fill therefore comes within
 15 + 60 + 21 + 81 + 10 = 187 cycles, and the port answers within 3 x 186 + 4 = 562 cycles,
 inside the 652 cycles of the interface note.
+
+The IOMMU runs the miss tracker with ``WALKER_PER_HART``, in which walker d serves only the
+two ports of hart d. A queued slot then waits only behind queued slots of its own hart and only
+for its own walker, and it can still join or take a walk on the other walker.
+``miss_tracker_bound_tied`` runs the miss-tracker harness in that mode with the neighbour
+bounds of the two-walker jobs, and the harness counts, per slot, the cycles with its own walker
+free and no fence running and the starts on its own walker. It proves at most 15 cycles fresh,
+at most 1 start and 30 cycles with the own walker free while queued, and at most 10 cycles
+attached. The own walker is busy with at most 2 walks in that time (the one in flight when the
+slot was queued and 1 start), each at most 10 + 17 = 27 cycles, so the fill comes within
+15 + 30 + 21 + 2 x 27 + 10 = 130 cycles. This is inside the 187-cycle fill window that
+``port_bound_walkers`` assumes, so its 562 cycles hold in the tied mode too. The walker and
+shared-TLB jobs start walks and offer installs on any walker freely, so ``ptw_bound_walkers``
+and ``stlb_bound_walkers`` cover every allocation, the tied one included, and need no tied
+variant. A fault planted in a scratch copy of the tied miss tracker, which let queued slots of
+the other hart hold a slot back, failed a lemma of the job at step 6 (BMC, abc bmc3).
 
 We checked how tight the limits are:
 
