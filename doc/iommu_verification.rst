@@ -184,7 +184,8 @@ unit's own:
   nothing later issues before them, and no error beat falls inside a passed-through burst,
 - ``bg_iommu_port_q_checker`` for the Q-Channel handshake at the ports,
 - ``bg_iommu_order_checker`` and ``bg_iommu_write_order_checker``, the concurrent twins of the
-  channel proofs below.
+  channel proofs below,
+- ``bg_iommu_bound_checker`` per channel, the twin of the bound proofs below.
 
 The channel proofs put one read channel (``bg_iommu_addr`` and the R path of
 ``bg_iommu_resp``) or one write channel (with ``bg_iommu_wdata`` and the B path) between
@@ -222,6 +223,11 @@ drain in any cycle.
      - stale take in cycle D, a held translation issued after the drain, per-ID reordering,
        a multi-beat error burst, and the units' own covers
      - smtbmc, 8 steps
+   * - ``iommu_read_bound_free``
+     - a last R beat only for an ID with an open transaction, and each step of the oldest open
+       transaction within 3 + (AxLEN + 1) cycles that no neighbour blocks, with every
+       neighbour free (three open)
+     - abc pdr, unbounded
 
 Planted faults in scratch copies (an error handed off early, the hold released one
 transaction early, a new entry issued from the queue or straight from the core during the
@@ -229,6 +235,82 @@ hold, a take in cycle D left out of the old count, an error B before the dropped
 dropped beats forwarded) each failed a channel proof. Removing the response unit's own
 wait for the end of a downstream burst did not, because the address channel never hands
 an error off while a read of its channel is issued.
+
+Response bound
+~~~~~~~~~~~~~~
+
+We bound the wait of the oldest open transaction of a channel, counted from the cycle after it
+became the oldest, which is the cycle after its acceptance or after the response of the last
+older one. It waits for nothing older, so the bound does not grow with the number of open
+transactions or IDs. Its wait falls into steps, and each step ends at one of its own events:
+its translation taken, its address issued, its last R beat or its B received downstream, and for
+a write its last W beat taken upstream and sent downstream. A read has at most 4 steps and a
+write at most 6. ``bg_iommu_bound_checker`` keeps the open transactions in acceptance order,
+and a response removes the oldest open transaction of its ID.
+
+A cycle of the oldest transaction is blocked by a neighbour when
+
+- its translation is not taken and the core presents no response,
+- its address is presented downstream with AxREADY low,
+- it is issued (for a write, with all its W beats sent), its response is not all received, and
+  no R beat or B of its ID is presented downstream,
+- RVALID or BVALID is high upstream with RREADY or BREADY low,
+- it is a write whose W beats are not all taken upstream, and WVALID is low,
+- it is a write whose W beats are not all sent downstream, and downstream WVALID is high with
+  WREADY low.
+
+The checker asserts two properties in the formal job and in every simulation:
+
+- ``bound_open_response``: a last R beat or a B comes only for an ID with an open transaction.
+- ``bound_step``: each step takes at most 3 + (AxLEN + 1) cycles that are not blocked.
+
+Together they give exactly one response per transaction. A response removes one open
+transaction and never comes for an ID with nothing open, so none is answered twice, and the
+oldest is always answered within its steps, so none is lost. The error path falls in the same
+steps, because the oldest error transaction has no issued transaction ahead of it and is handed
+off at once, and its AxLEN + 1 SLVERR beats, or its B after its dropped W beats, follow. The
+command needs no bound of its own. The drain holds a newer translation only while an older
+transaction is open, so it never holds the oldest one, and the harness accepts fences and
+raises cycle D in any cycle.
+
+``iommu_read_bound_free`` proves both with every neighbour free, in the read channel harness
+with the checker bound to it, and takes the assertions of ``iommu_read_order`` out of the
+model. It took 368 s and 460 s in two runs with ``make formal-iommu_read_bound_free``, each
+beside one other proof at a load average of 6 to 14 on 8 cores. The harness fixes the burst to
+one that cannot cross its page, because the burst check only decides between an error
+transaction and a translation, as the mode and a fault also do. At the proof sizes the oldest
+read is therefore answered within 4 x (3 + 2 + 1) = 24 cycles that no neighbour blocks.
+
+The sum of steps, and the extension to the build sizes, are arguments over the proved step
+bound. At ID width 4, 16 open and AxLEN up to 255 the step bound of the oldest transaction stays
+3 + (AxLEN + 1), because the number of open transactions and IDs does not enter it and each
+further beat passes the one-beat-per-cycle R, W or B path in one cycle, as the proof shows for
+AxLEN 0 and 1. The simulation checker therefore asserts ``bound_step`` with the proof's figure
+and the sum over the steps, at most 4 x (AxLEN + 5) unblocked cycles for a read and
+6 x (AxLEN + 5) for a write. At the end of every simulation it prints the transaction with the
+least slack against that sum as ``BOUND iommu <channel> worst N of M``, with the longest wait
+of any oldest transaction in cycles. A transaction with j older open ones waits for at most
+j + 1 oldest transactions in turn.
+
+What the bound proofs leave out:
+
+- No proof bounds the wait in cycles of any kind. A job that assumed every neighbour answers
+  within 2 cycles and bounded each step at 8 + 4 x (AxLEN + 1) cycles ran for 20 minutes in
+  abc pdr without a result, and it was not kept.
+- No write bound job is in the project. ``iommu_write_bound_free``, the write channel harness
+  with the same checker, ran for 22 minutes in abc pdr without a result, and a BMC of it
+  (abc bmc3) found no counterexample to step 12. The write channels' bound is checked in
+  simulation only.
+- We did not find whether 3 is the least step bound. With 2, a BMC of the read job (abc bmc3)
+  found no counterexample to step 11, where it was stopped.
+
+Planted faults in scratch copies each failed ``iommu_read_bound_free`` in a BMC (abc bmc3): the
+error response started only while a downstream R beat was presented (``bound_step``, step 8),
+a second error burst sent after every error response (``bound_open_response``, step 7), and a
+newer translation held after the drain had ended (``bound_step``, step 10). In ``FaultTest``,
+a read error response that started only with a downstream R beat presented, and an error B that
+started only with a downstream B presented, each failed ``bound_step`` of its channel's
+checker.
 
 Targets
 -------
@@ -291,6 +373,34 @@ figure meets its target.
 Every fault cause came back as the model predicted, the queue kept the first eight of twelve
 records and set its overflow flag, and downstream SLVERR, DECERR and EXOKAY passed through
 with no record. Four channels faulting in one cycle left their records in channel order.
+
+The bound checkers passed in all 14 top-level tests of ``make test`` (``test_iommu.py`` and
+``test_iommu_control.py``). The figures are the oldest transaction's cycles not blocked by a
+neighbour against the sum of its step bounds, over those 14 tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - Least slack
+     - Most unblocked cycles
+     - Longest wait as the oldest, in cycles
+   * - display AR
+     - 3 of 20
+     - 18 of 80
+     - 453
+   * - display AW
+     - 4 of 30
+     - 4 of 30
+     - 178
+   * - camera AR
+     - 3 of 20
+     - 3 of 20
+     - 609
+   * - camera AW
+     - 4 of 30
+     - 18 of 120
+     - 302
 
 What the tests leave out:
 
