@@ -1,3 +1,4 @@
+[options]
 mode prove
 
 [engines]
