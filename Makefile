@@ -16,10 +16,11 @@ FLOW_HOME ?=
 
 MODELS := $(basename $(notdir $(wildcard model/*.m)))
 PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
-# Whole-block runs and the two-walker reruns of the stlb jobs take most of the proof time, so they
-# run outside CI. Every invariant keeps a proof in the CI set.
+# Whole-block runs, the two-walker reruns of the stlb jobs and the IOMMU read bound take most of
+# the proof time, so they run outside CI. Every invariant but the IOMMU read bound keeps a proof
+# in the CI set, and that bound's checker runs in every IOMMU simulation.
 PROOFS_EXTRA := progress progress_two_walkers progress_repeat progress_reach stlb_walkers \
-  stlb_bound_walkers iommu_read_order_deep
+  stlb_bound_walkers iommu_read_order_deep iommu_read_bound_free
 PROOFS_CI := $(filter-out $(PROOFS_EXTRA),$(PROOFS))
 
 LINT_TARGETS := $(addprefix lint-,$(BUILDS))
