@@ -16,12 +16,14 @@ FLOW_HOME ?=
 
 MODELS := $(basename $(notdir $(wildcard model/*.m)))
 PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
-# Whole-block runs, the two-walker reruns of the stlb jobs and the IOMMU read bound take most of
-# the proof time, so they run outside CI. Every invariant but the IOMMU read bound keeps a proof
-# in the CI set, and that bound's checker runs in every IOMMU simulation.
+# Whole-block runs and the two-walker reruns of the stlb jobs take most of the proof time, so they
+# run outside CI. Every invariant keeps a proof in the CI set. The IOMMU read bound is the
+# longest CI job, and the formal stage starts it early beside the tests.
 PROOFS_EXTRA := progress progress_two_walkers progress_repeat progress_reach stlb_walkers \
-  stlb_bound_walkers iommu_read_order_deep iommu_read_bound_free
+  stlb_bound_walkers iommu_read_order_deep
 PROOFS_CI := $(filter-out $(PROOFS_EXTRA),$(PROOFS))
+# Listed first so that make -j starts them before the short jobs
+PROOFS_LONG := iommu_read_bound_free
 
 LINT_TARGETS := $(addprefix lint-,$(BUILDS))
 ELAB_TARGETS := $(addprefix elab-,$(BUILDS))
@@ -103,7 +105,7 @@ soak:
 
 # FORMAL
 # sby leaves a file named after the result in its work folder. Anything but PASS fails.
-formal: $(addprefix formal-,$(PROOFS_CI))
+formal: $(addprefix formal-,$(PROOFS_LONG) $(filter-out $(PROOFS_LONG),$(PROOFS_CI)))
 	@test -n "$(PROOFS_CI)" || { echo "no proofs in dv/formal/"; exit 1; }
 
 formal-extra: $(addprefix formal-,$(PROOFS_EXTRA))

@@ -333,7 +333,7 @@ drain in any cycle.
    * - ``iommu_read_bound_free``
      - a last R beat only for an ID with an open transaction, and each step of the oldest open
        transaction within 3 + (AxLEN + 1) cycles that no neighbour blocks, with every
-       neighbour free (three open, outside CI)
+       neighbour free (three open)
      - abc pdr, unbounded
 
 Planted faults in scratch copies (an error handed off early, the hold released one
@@ -384,8 +384,8 @@ raises cycle D in any cycle.
 with the checker bound to it, and takes the assertions of ``iommu_read_order`` out of the
 model. It took 368 s and 460 s in two runs with ``make formal-iommu_read_bound_free``, each
 beside one other proof at a load average of 6 to 14 on 8 cores, and 792 s within
-``make -j2 formal``. That is longer than a CI job may take, so it runs with ``make
-formal-extra``. The harness fixes the burst to
+``make -j2 formal``. It is the longest job of ``make formal``, which starts it first. The
+harness fixes the burst to
 one that cannot cross its page, because the burst check only decides between an error
 transaction and a translation, as the mode and a fault also do. At the proof sizes the oldest
 read is therefore answered within 4 x (3 + 2 + 1) = 24 cycles that no neighbour blocks.
