@@ -858,28 +858,33 @@ netlist, so they do not run in this test. They run with ``GateTest`` on the RTL 
 Results
 ~~~~~~~
 
-The synthesized netlist is the one of the current RTL (65,637 cells). One run of
+Both netlists are of the current RTL: the synthesized one with 65,637 cells and the routed one
+of ``make pnr-iommu`` with 69,020 cells besides fill, tap and tie cells. One run of
 ``make gates-iommu`` took 6.5 minutes on a shared machine, 17 s for the two Icarus runs and
-375 s to flatten, build and run ``GateTest``, and no process of it used more than 2.2 GB. The
-routed netlist was not simulated, because the IOMMU's layout had not finished.
+375 s to flatten, build and run ``GateTest``, and no process of it used more than 2.2 GB. One
+run of ``make gates-routed-iommu`` took 17 s for the Icarus runs and 268 s for ``GateTest``.
 
 .. list-table::
    :header-rows: 1
 
    * - Check
      - Synthesized netlist (``make gates-iommu``)
+     - Routed netlist (``make gates-routed-iommu``)
    * - reset from X, ``qreq_n`` high
      - passes. The addresses were taken in cycle 5 after reset and the register read in
        cycle 4.
+     - passes, with the same cycles
    * - reset from X, ``qreq_n`` low
      - passes. The stopped state, the presented transfers and the wake pass. The addresses
        were taken 5 cycles after ``qreq_n`` rose and the register read 4 cycles after it.
+     - passes, with the same cycles
    * - ``GateTest``
      - passes with the RTL's figures: a three-level walk in 66 cycles with 3 PTE reads, a
        micro-TLB hit in 1 cycle and a shared-TLB hit in 3, neither with a PTE read, records
        with causes 13 and 15, ``irq`` high with them queued and low after the pops, the
        command seen done 9 cycles after the CMD write, and the read after it sent to the new
        frame after 1 PTE read (294 cycles of traffic)
+     - passes with the same figures
 
 A first form of the bench also counted RLAST, WLAST and the response codes as control
 outputs and failed on them until the first beat of each. The interface gives them no value

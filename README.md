@@ -38,19 +38,32 @@ the display and camera DMA through the same Sv39 page tables with the same trans
  +-----------------------------------------------------+
 ```
 
-## Release 1.0
+## Releases
 
-The TLB block was released as 1.0 at an earlier commit, on which both builds passed `make pnr`
-and `make gates-routed`. Since then its RTL has gained the miss tracker's `WALKER_PER_HART`
-parameter, which `bg_tlb_top` leaves off, and a flop branch of the SRAM wrapper for arrays of
-at most 4,096 bits, which neither build takes. With the parameter off the miss tracker was
-checked equivalent to the released one by a Yosys equivalence run, and lint, elaboration,
-every test but the cross-checks, `make formal` and `make coverage` were rerun on this RTL (see
-Measured results). `make synth` gives slightly different cell counts and slack, because the
-technology mapping follows the changed names and order. `make pnr` and `make gates-routed`
-were not rerun on this RTL. Every target of the requirements is given beside its figure and
-make target under Measured results, and no known issue is a data corruption, a lost or
-duplicated response or a hang.
+Release 1.1 is the first release with both blocks, on the RTL of this commit.
+
+- TLB block. Since release 1.0 its RTL has gained the miss tracker's `WALKER_PER_HART`
+  parameter, which `bg_tlb_top` leaves off, and a flop branch of the SRAM wrapper for arrays of
+  at most 4,096 bits, which neither build takes. `make equiv-release` proves `bg_tlb_top` of
+  both builds equivalent to the release 1.0 RTL with eqy, with `BG_ASAP7` defined, so the
+  SRAM wrapper's macro tiling and the clock gate are in the check. Its `make pnr` and
+  `make gates-routed` figures are therefore those of the release 1.0 RTL, and they were not
+  rerun. Lint, elaboration, every test, `make coverage`, `make formal`, `make mutants` and
+  `make synth` ran on this RTL.
+- IOMMU. Laid out whole by `make pnr-iommu` on this RTL, it passes every layout check of the
+  requirements at 3.0 ns, and its synthesized and routed netlists pass `make gates-iommu` and
+  `make gates-routed-iommu`.
+
+Not run for release 1.1: the TLB block's `make pnr`, `make gates` and `make gates-routed`
+(release 1.0 RTL, proved equivalent), `make formal-extra` but `iommu_read_order_deep`
+(release 1.0 RTL), the TLB block's rows of `make mutants-top`, `make soak` and `make model`
+(earlier RTL with the same models), and the QEMU and Spike cross-checks outside the CI run.
+Every target of the requirements is given beside its figure and make target under Measured
+results and IOMMU results, and no known issue is a data corruption, a lost or duplicated
+response or a hang.
+
+Release 1.0 named the TLB block alone, at an earlier commit on which both builds passed
+`make pnr` and `make gates-routed`.
 
 ## Features
 
@@ -98,30 +111,31 @@ plan's review in [Design review](doc/design_review.rst). Software encodings are 
 The test command, which CI runs, is
 
 ```
-make lint elab test coverage formal mutants
+make lint elab coverage formal mutants
 ```
 
 | target | what it runs |
 |---|---|
 | `lint` | Verilator `-Wall` and slang on each build, waivers in `rtl/bg_lint.vlt` |
 | `elab` | Yosys (read_slang) on each build: no latch outside the clock gate, no loop, no undriven or multiply driven net |
-| `test` | pytest over `dv/`: unit testbenches of the shared TLB and the walker, the reference model's own tests, every top-level test on both builds, the QEMU and Spike cross-checks, and the IOMMU's unit and top-level tests (`JOBS` sets the pytest-xdist workers) |
-| `coverage` | every top-level and unit test again in coverage builds, plus ten seeds each of `RandomTrafficTest` and `FenceRandomTest` on both builds; line, branch and cover-point report |
+| `test` | pytest over `dv/` without coverage builds, for developers: unit testbenches of the shared TLB and the walker, the reference model's own tests, every top-level test on both builds, the QEMU and Spike cross-checks, and the IOMMU's unit and top-level tests (`JOBS` sets the pytest-xdist workers, `nproc` by default) |
+| `coverage` | the whole pytest suite once in coverage builds (assertions on, random initial state), plus ten seeds each of `RandomTrafficTest` and `FenceRandomTest` on both builds; writes `build/coverage/results.xml`, which CI counts, and the line, branch and cover-point report of the TLB block and the IOMMU |
 | `formal` | the SymbiYosys jobs in `dv/formal` but those of `formal-extra`, one target `formal-<job>` each |
 | `formal-extra` | `progress`, `progress_two_walkers`, `progress_repeat`, `progress_reach`, `stlb_walkers`, `stlb_bound_walkers` and `iommu_read_order_deep` (outside CI) |
 | `mutants` | the rows of `dv/mutants/mutants.csv` caught by a unit testbench, each applied to a copy and run against its test, and the eqy proof of row 19, then the IOMMU's rows of `dv/mutants/iommu_mutants.csv` |
-| `mutants-top` | the rows caught by a top-level test, and the equivalence proofs of rows 33 (eqy) and 34 (sby), outside CI |
+| `mutants-top` | the TLB rows caught by a top-level test with the equivalence proofs of rows 33 (eqy) and 34 (sby), and every IOMMU row against the IOMMU's top-level tests (`mutants-top-iommu`), outside CI |
 | `qemu` | the QEMU and Spike cross-checks alone |
 | `soak` | `RandomTrafficTest` and `FenceRandomTest` on the further seeds of `dv/tests/cases/soak.json`, both builds (outside CI) |
 | `model` | the Murphi models with rumur (outside CI) |
 | `synth` | OpenROAD flow synthesis and slow-corner timing of each build and of the IOMMU, with `scripts/flow_report.py` (needs `FLOW_HOME`) |
-| `pnr` | the whole OpenROAD flow on each build at its full sizes, with timing at both corners and the flow report (needs `FLOW_HOME`, outside CI); `LAYOUT_REDUCED=1` lays the large build out at reduced sizes instead |
-| `gates` | the synthesized netlist of each build from X in Icarus with `qreq_n` high and low at reset release, and `LatencyTest` on it in Verilator (needs `make synth` first, outside CI, `GATES_CHECK=reset` or `test` runs one of the two) |
-| `gates-routed` | the same two checks on the routed netlist of each build (needs `make pnr` first, outside CI) |
+| `pnr` | the whole OpenROAD flow on each build and on the IOMMU at their full sizes, with timing at both corners and the flow report (needs `FLOW_HOME`, outside CI); `LAYOUT_REDUCED=1` lays the large build out at reduced sizes instead |
+| `gates` | the synthesized netlist of each build and of the IOMMU from X in Icarus with `qreq_n` high and low at reset release, then `LatencyTest` (TLB builds) or `GateTest` (IOMMU) on it in Verilator (needs `make synth` first, outside CI, `GATES_CHECK=reset` or `test` runs one of the two) |
+| `gates-routed` | the same two checks on the routed netlist of each build and of the IOMMU (needs `make pnr` first, outside CI) |
+| `equiv-release` | eqy proof of `bg_tlb_top` of both builds against the release 1.0 RTL taken from git, with `BG_ASAP7` defined (outside CI) |
 
 Python packages (cocotb 2.1.0, pyuvm 5.0.0, cocotbext-axi 0.1.28, pytest, pytest-xdist,
 spike 0.0.5.dev20) are installed by `.ci/run` into `build/venv`, which it makes with Python 3.11 because the spike wheel is built for that version only. Verilator 5.052, slang, Yosys
-with read_slang, SymbiYosys with Yices, eqy (for two of the equivalent mutants), Icarus Verilog
+with read_slang, SymbiYosys with Yices, eqy (for two of the equivalent mutants and `make equiv-release`), Icarus Verilog
 and the OpenROAD flow scripts must be on the machine, and rumur for `make model`. The
 cross-checks need the Debian packages qemu-system-riscv, gcc-riscv64-unknown-elf and
 device-tree-compiler (Spike runs `dtc` at start), and `.ci/run` installs them when they are
@@ -158,11 +172,13 @@ proofs, the coverage rules and the activity trace are in
 
 ## Measured results
 
-Figures from `make test` (both builds, random initial state, assertions on), `make coverage`,
-`make formal`, `make mutants`, `make model`, `make qemu` and `make synth` are on the RTL of this
-commit. Figures from `make formal-extra`, `make mutants-top`, `make soak`, `make gates`,
-`make pnr` and `make gates-routed` were measured on the RTL of release 1.0, which differs from
-this commit's only as the Release 1.0 section says, and were not rerun.
+Figures from `make coverage`, `make formal`, `make mutants` and `make equiv-release` are on the
+RTL of this commit. The TLB block's figures from its tests (run in the coverage pass, both
+builds, random initial state, assertions on), `make model`, `make qemu` and `make synth` come
+from runs on the same TLB RTL, models and tests. Figures from `make formal-extra`,
+`make mutants-top`, `make soak`, `make gates`, `make pnr` and `make gates-routed` were measured
+on the RTL of release 1.0, which `make equiv-release` proves equivalent to this commit's, and
+were not rerun.
 Latencies are in cycles from the cycle the request or fence is presented with ready high, and
 the memory returns each R beat 20 cycles after the AR transfer.
 
@@ -194,11 +210,11 @@ the memory returns each R beat 20 cycles after the AR transfer.
 | branch coverage of the shipped RTL | 90 % | 100.0 % (351/351) | 100.0 % (355/355) | `coverage` |
 | line and branch coverage, both builds merged | 90 % | 99.2 % (844/851), 100.0 % (355/355) | | `coverage` |
 | test-plan cover points hit | all | 69 of 69 | 70 of 70 | `coverage` |
-| formal jobs of the TLB block in CI | every job PASS | 14 of 14 PASS, all unbounded (9 by k-induction, 5 by PDR, `miss_tracker_tied` among them) | | `formal` |
+| formal jobs of the TLB block in CI | every job PASS | 18 of 18 PASS, all unbounded (k-induction or PDR), with `stlb_bound` split into `stlb_bound_fence`, `stlb_bound_install`, `stlb_bound_grant01` and `stlb_bound_grant23` (14 to 100 s each, against 436 s for the whole job) and `miss_tracker_bound_tied` for the IOMMU's tied walkers | | `formal` |
 | formal jobs outside CI | every job PASS | `progress_two_walkers` PASS (bmc, 26 cycles), `progress_repeat` both covers reached, `progress_reach` all 10 covers reached with no reset after the first cycle (steps 12 to 24, 6,667 s), `stlb_walkers` PASS, `stlb_bound_walkers` PASS (PDR, unbounded, 3,986 s), `progress` PASS (bmc, 32 cycles, 1,162 s) | | `formal-extra` |
-| response bound at the `progress` sizes, from the unit bound proofs | 652 cycles | 568 cycles at one walker, 562 at two | | `formal` and `formal-extra` (`*_bound` and `*_bound_walkers` jobs) |
+| response bound at the `progress` sizes, from the unit bound proofs | 652 cycles | 568 cycles at one walker, 562 at two, and 562 at two walkers tied to the harts (fill bound 130 cycles from `miss_tracker_bound_tied`, inside the 187 cycles that `port_bound_walkers` assumes) | | `formal` and `formal-extra` (`*_bound`, `*_bound_walkers` and `miss_tracker_bound_tied` jobs) |
 | mutants caught by a unit testbench or eqy (14 rows) | each killed, proved equivalent or waived, at most 2 waived in the table | 12 killed, 1 proved equivalent (row 19), 1 waived (row 35, one of the table's two waivers) | | `mutants` |
-| mutants caught by a top-level test (16 rows) | as above | 13 killed (rows 1, 2, 5, 13, 14, 21, 22, 23, 27, 29, 30, 31, 36), 2 proved equivalent (row 33 by eqy, row 34 by sby), 1 waived (row 24, the table's other waiver) | | `mutants-top` |
+| mutants caught by a top-level test (16 rows) | as above | 13 killed (rows 1, 2, 5, 13, 14, 21, 22, 23, 27, 29, 30, 31, 36), 2 proved equivalent (row 33 by eqy, row 34 by sby), 1 waived (row 24, the table's other waiver), on the release 1.0 RTL | | `mutants-top` |
 | mutant table: one-line RTL faults | 30, half in control logic | 30 rows, 15 control and 15 data | | `mutants`, `mutants-top` (`dv/mutants/mutants.csv`) |
 | message model (`bg_fence_msg`) | no error, under 5 min | 1,377,288 states, no error, 41 s | | `model` |
 | pipeline model (`bg_stlb_pipe`) | no error, under 5 min | 332,352 states, no error, 160 s (beside other jobs) | | `model` |
@@ -208,6 +224,7 @@ the memory returns each R beat 20 cycles after the AR transfer.
 | cells after synthesis | none | 34,718 | 57,307 | `synth` |
 | cell area after synthesis (um2) | none | 5,369.8 | 10,097.0 | `synth` |
 | worst setup slack after synthesis, slow corner, 3.0 ns | 0 or more | +891.5 ps | +747.8 ps | `synth` |
+| `bg_tlb_top` equivalent to the release 1.0 RTL, `BG_ASAP7` defined | every partition proved | 12,496 of 12,496 proved, 1,084 s | 15,784 of 15,784 proved, 1,478 s | `equiv-release` |
 | synthesized netlist from X in Icarus, reset ending with `qreq_n` high: every control output known, then running | known | pass | pass | `gates` |
 | synthesized netlist from X in Icarus, reset ending with `qreq_n` low: every control output known, stopped with ports closed, running after `qreq_n` rises | known, and the Q-Channel states of the interface | pass | pass | `gates` |
 | synthesized netlist under `LatencyTest` | pass | pass, same figures as RTL | pass, same figures as RTL | `gates` |
@@ -306,11 +323,16 @@ and the tests in [IOMMU verification](doc/iommu_verification.rst).
 | `elab-iommu` | the elaboration checks on the IOMMU (part of `elab`) |
 | `test-iommu` | the IOMMU's unit and top-level tests alone (`make test` runs them too) |
 | `synth-iommu` | OpenROAD flow synthesis and slow-corner timing of the IOMMU (part of `synth`) |
+| `pnr-iommu` | the whole OpenROAD flow on the IOMMU (part of `pnr`) |
+| `gates-iommu`, `gates-routed-iommu` | the synthesized or routed IOMMU netlist from X in Icarus with `qreq_n` high and low at reset release, and `GateTest` on it in Verilator (part of `gates` and `gates-routed`) |
+| `mutants-top-iommu` | every IOMMU mutant row against the IOMMU's top-level tests (part of `mutants-top`) |
 
 ### IOMMU results
 
-Figures from `make test` (random initial state, checkers bound), `make formal`, `make mutants`,
-`make model` and `make synth`, on the RTL of this commit. Latencies are in cycles from the
+Figures from the tests (in the coverage pass, random initial state, checkers bound),
+`make coverage`, `make formal`, `make mutants`, `make mutants-top-iommu`, `make synth`,
+`make pnr-iommu`, `make gates-iommu` and `make gates-routed-iommu` are on the RTL of this
+commit, and those of `make model` on the same channel model. Latencies are in cycles from the
 upstream AR or AW handshake to the first cycle with the downstream AxVALID high, with a PTE
 memory that answers 20 cycles after each AR transfer.
 
@@ -334,13 +356,35 @@ memory that answers 20 cycles after each AR transfer.
 | random traffic with page-table changes and commands, seeds 301 to 303 | the model agrees | 2,880 transactions, 189 error responses, 56 commands, pass | `test` (`RandomTest`) |
 | streaming, 16 KiB read and 8 KiB written under backpressure on every channel | none | 2,986 cycles | `test` (`StreamingTest`) |
 | channel ordering model (`bg_iommu_channel`) | no error, under 5 min | 104,943 states, no error, 57 s | `model` |
-| IOMMU formal jobs in CI, each with its depth | every job PASS | unbounded: `iommu_read_order` and `iommu_write_order` (PDR, per-ID order, error hand-off, drain: no older or stale translation issued or open after completion, no response twice), `iommu_regs` and `iommu_slice` (k-induction); bounded: `iommu_write_routing` (10 cycles), `iommu_resp` and `iommu_wdata` (20 cycles); covers: `iommu_read_order_cover`, `iommu_write_order_cover` (8 steps), `iommu_resp_cover`, `iommu_wdata_cover` | `formal` |
+| IOMMU formal jobs in CI, each with its depth | every job PASS | unbounded: `iommu_read_order` and `iommu_write_order` (PDR, per-ID order, error hand-off, drain: no older or stale translation issued or open after completion, no response twice), `iommu_read_bound_free` (PDR, see below), `iommu_regs` and `iommu_slice` (k-induction); bounded: `iommu_write_routing` (10 cycles), `iommu_resp` and `iommu_wdata` (20 cycles); covers: `iommu_read_order_cover`, `iommu_write_order_cover` (8 steps), `iommu_resp_cover`, `iommu_wdata_cover` | `formal` |
 | IOMMU formal job outside CI | PASS | `iommu_read_order_deep` (PDR, unbounded, four open transactions, 198 to 315 s) | `formal-extra` |
-| IOMMU mutants (30 rows, 15 control, 15 data) | each killed, proved equivalent or waived, at most 2 waived | 28 killed by the unit tests, 2 waived (rows 20 and 28, unread reset values) | `mutants` (`dv/mutants/iommu_mutants.csv`) |
-| cells and area after synthesis | none | 65,637 cells, 9,409.7 um2 | `synth` (`synth-iommu`) |
+| IOMMU mutants (30 rows, 15 control, 15 data) against the unit tests | each killed, proved equivalent or waived, at most 2 waived | 28 killed by the unit tests, 2 waived (rows 20 and 28, unread reset values) | `mutants` (`dv/mutants/iommu_mutants.csv`) |
+| IOMMU mutants against the top-level tests | each killed or listed | 28 killed (20 by an assertion, 7 by the scoreboard or a register check, 1 by the watchdog); rows 12 and 26 survived the first run and are killed by `RegisterMapTest`, written for them; the waived rows 20 and 28 survive | `mutants-top-iommu` |
+| cells and area after synthesis | none | 65,637 cells, 9,409.7 um2 | `synth` (`synth-iommu`, and the synthesis step of `pnr-iommu`) |
 | worst setup slack after synthesis, slow corner, 3.0 ns | 0 or more | +866.7 ps (from `pte_axi_rdata` through a walker's leaf into a micro-TLB entry), so no path needed pipelining | `synth` (`synth-iommu`) |
 | ports with minimum and maximum delays after synthesis | all | 1,496 of 1,496 | `synth` (`synth-iommu`) |
 | lint and elaboration of the IOMMU with its checkers | no warning, latch, loop, undriven or multiply driven net | pass | `lint`, `elab` |
+| every read answered once: a last R beat only for an open ID, and each step of the oldest open read within 3 + (ARLEN + 1) cycles that no neighbour blocks (at most 4 steps) | a bound, proved | PASS, PDR, unbounded, ID width 1, lengths 0 and 1, three open, every neighbour free (368 to 792 s) | `formal` (`iommu_read_bound_free`) |
+| the same bound as SVA at build sizes: unblocked cycles of the oldest transaction against the sum of its step bounds, at the least slack seen, per channel (display AR, display AW, camera AR, camera AW) | within the bound | 3 of 20, 4 of 30, 3 of 20, 4 of 30; most unblocked cycles 18 of 80 (display AR); longest wait as the oldest, blocked cycles included, 453, 178, 609 and 302 cycles (`bg_iommu_bound_checker`, printed in every IOMMU simulation) | `coverage` (every IOMMU top-level test) |
+| core checkers in the IOMMU (no two valid entries matching, no translation from before a fence after its done, response bound with the tied walkers, read counters) | no assertion | bound to every unit of the core, no assertion in any IOMMU test | `coverage` (every IOMMU top-level test) |
+| SRAM-wrapper, walker, walk-cache and PTE read enables toggling in 1,000 idle cycles after traffic, a fault and a command | 0 | 0 toggles, 0 cycles high | `coverage` (`IdleActivityTest`) |
+| line and branch coverage of the IOMMU's own RTL (`rtl/iommu/*.sv`), 3 exclusions | 90 % | {IOMMU_LINES} lines, {IOMMU_BRANCHES} branches | `coverage` |
+| IOMMU cover points (`bg_iommu_cover`) | each hit | {IOMMU_POINTS} | `coverage` (`CornerCoverTest` hits every one) |
+| layout, whole: nets not routed, router DRC violations | 0, 0 | 0, 0 | `pnr` (`pnr-iommu`) |
+| layout: worst setup slack, WC and BC, 3.0 ns | 0 or more | +472.2 ps, +828.8 ps | `pnr` (`pnr-iommu`) |
+| layout: worst hold slack, WC and BC | 0 or more | +50.8 ps, +24.8 ps | `pnr` (`pnr-iommu`) |
+| layout: ports with separate minimum and maximum delays | all | 1,496 of 1,496 | `pnr` (`pnr-iommu`) |
+| layout: cells without fill, tap and tie cells, and timing repair buffers among them | none | 69,020, 8,772 | `pnr` (`pnr-iommu`) |
+| layout: core utilization and die | none | 42.9 %, 155.38 x 155.38 um | `pnr` (`pnr-iommu`) |
+| synthesized and routed netlists from X in Icarus, reset ending with `qreq_n` high and low: every handshake, `pready`, `irq` and Q-Channel output known, payload known under its valid, then running | known, and the Q-Channel states of the interface | pass, pass | `gates-iommu`, `gates-routed-iommu` |
+| synthesized and routed netlists under `GateTest` (micro-TLB hit, shared-TLB hit, walk, error responses with records, W drop, command) | pass | pass, pass, with the RTL's figures (1, 3 and 66 cycles, command seen done in 9) | `gates-iommu`, `gates-routed-iommu` |
+
+The IOMMU is laid out whole by `make pnr-iommu`, from its own config (`syn/iommu`) and the SDC
+that the TLB block uses, so its ports have the same budgets and its only timing exception is
+the false path from the synchronized `qreq_n`. The flow ran from synthesis to the final report
+in 2 hours 12 minutes with six threads, 89 minutes of it in detailed routing, which peaked at
+22.7 GB. No path needed pipelining or an RTL change. The narrowest figure is the hold slack at
+BC, +24.8 ps against the 20 ps repair margin.
 
 ## Known issues
 
@@ -350,8 +394,8 @@ limit of a measurement, with its reason. No test of the suite fails at this comm
 
 | item | reason |
 |---|---|
-| response bound at build sizes | The `*_bound` and `*_bound_walkers` jobs prove 568 cycles with one walker and 562 with two, at the `progress` sizes, with a memory that answers within 2 cycles and responses taken at once. The count of cycles with no free walker is an argument over proved limits, not a proof. The build sizes and slower subordinates are checked in simulation only, by the concurrent twins of the bound properties. The queued-stage twins follow the one-walker job in the small build and the two-walker job in the large build, and their free-cycle limit at two walkers (60 cycles) rests on the job's retry-round argument with the grant wait of `a_grant_bound`, not on a proof at the build sizes (see Verification, Simulation twins). |
-| top-level mutants outside CI | The 16 rows caught by a top-level test and the proofs of rows 33 and 34 run with `make mutants-top`, outside CI, because they take most of the mutant time on two cores. All 16 rows ran on shipped RTL equal to this commit's, in one run of 46 minutes on two shared cores, before the two-walker queued-stage twins were added to the bound checker and before the corner-case tests, and were not run again. |
+| response bound at build sizes | The `*_bound` and `*_bound_walkers` jobs prove 568 cycles with one walker and 562 with two, at the `progress` sizes, with a memory that answers within 2 cycles and responses taken at once. The count of cycles with no free walker is an argument over proved limits, not a proof. The build sizes and slower subordinates are checked in simulation only, by the concurrent twins of the bound properties. The queued-stage twins follow the one-walker job in the small build and the two-walker job in the large build, and their free-cycle limit at two walkers (60 cycles) rests on the job's retry-round argument with the grant wait of `a_grant_bound`, not on a proof at the build sizes (see Verification, Simulation twins). With the walkers tied to the harts, as in the IOMMU, `miss_tracker_bound_tied` proves a fill bound of 130 cycles, inside the 187 cycles that `port_bound_walkers` assumes, so the 562-cycle bound holds there too. The tied limits of the simulation twins in the IOMMU (one start on the own walker and 30 free cycles for a queued request, a 130-cycle fill window and a 391-cycle response bound) are derived from these proofs, not proved at the IOMMU's sizes. |
+| top-level mutants outside CI | The 16 TLB rows caught by a top-level test, the proofs of rows 33 and 34 and the IOMMU's 30 rows run with `make mutants-top`, outside CI, because they take most of the mutant time on two cores. The 16 TLB rows ran on shipped RTL equal to this commit's, in one run of 46 minutes on two shared cores, before the two-walker queued-stage twins were added to the bound checker and before the corner-case tests, and were not run again. The IOMMU's rows ran on this commit's RTL in 26 minutes with two jobs, before `RegisterMapTest` existed, so their recorded first failing test comes from the 14 tests of that run; rows 12 and 26 were then run again with `RegisterMapTest` in the list. |
 | mutant 34 proved by an sby miter | The requirements name eqy or mcy for equivalence proofs. eqy stopped undecided after 400 s on row 34, so it is proved with SymbiYosys instead, by k-induction on a miter of the port and its mutated copy that asserts equal outputs and equal state apart from the passthrough flag of an empty queue entry. The miter runs with 2 micro-TLB entries, not at the build sizes. Two faults planted in the mutated copy made the miter fail at step 1. |
 | late covers of `progress_reach` | The covers at step 24 need their event at or after that step only, so a trace may leave the block idle at first (the late response's only walk starts at step 18). They show events at step 24, not a long run of traffic, and no cover past step 24 was run. |
 | walk latency behind busy walkers | The requirements give 70 cycles from the miss for a three-level walk. A request that finds a free walker or a walk of its own page gets its response within 70 cycles (66 and 67 in `LatencyTest`), but a miss of another page that waits for a busy walker gets its response when that walker is free and has walked, at 134, 181 and 228 cycles in the small build and 114 and 115 in the large build for four pages missed in one cycle. The interface states the 70-cycle figure for requests that find a free walker or an equal walk (see Design review, row T4). |
@@ -362,15 +406,15 @@ limit of a measurement, with its reason. No test of the suite fails at this comm
 | testbench memory | EXOKAY is never returned. |
 | Murphi models | The models leave out global entries, the walk cache, Svnapot, the superpage flags and PTE changes, the message model has one port per hart and one walker, and the join of a waiting request to a new walk is not reached in the pipeline model (see Ordering and replay, What the models leave out). |
 | coverage counters | Verilator 5.052 generates no counter for the case arms of `vpn_mask` in `bg_pkg` and `vpn_part` in `bg_ptw`, so seven lines read zero in every run and count as missed. Toggle, expression and FSM coverage are not measured. |
-| gate-level scope | `make gates` runs the synthesized netlists with zero delay and no SDF. The walk and lookup counters need internal nets, so they are off in gate-level runs. |
+| gate-level scope | `make gates` runs the synthesized netlists with zero delay and no SDF. The walk and lookup counters need internal nets, so they are off in gate-level runs. The IOMMU's netlists run `GateTest` without the bound checkers, which are not part of a netlist. Their RLAST, WLAST, RRESP and BRESP come from register-slice payload flops without reset, so the reset check holds them known only while their valid is high. |
 | CI time over the aim | The requirements aim CI at half an hour. The last `.ci/run` took 41 minutes on eight cores, so it misses the aim by 11 minutes. Formal is the longest stage (15.5 minutes), and `stlb_bound` ends last in it. The IOMMU adds its lint and elaboration (seconds), its 34 test items inside the test stage, its formal jobs, which all end before `stlb_bound`, and its 28 mutant rows (5.7 minutes), so it adds well under the ten minutes allowed. The run before the IOMMU took 38 minutes. |
-| TLB block's layout on this RTL | `make pnr` and `make gates-routed` ran on the release 1.0 RTL and were not rerun after the miss tracker's `WALKER_PER_HART` parameter and the SRAM wrapper's flop branch were added. `make synth` on this RTL gives 34,718 and 57,307 cells against 34,315 and 57,445 at release, and setup slack of +891.5 and +747.8 ps against +897.9 and +785.3 ps. The elaborated netlists agree with the release's once names and source attributes are ignored, so the difference is attributed to the technology mapping following names and order. No equivalence check of the synthesized netlists was run. |
-| IOMMU coverage, layout and gate level | `make coverage` measures the TLB block only, so the IOMMU's line, branch and cover-point coverage is not measured. The IOMMU was synthesized and timed (`make synth`) but not laid out, and its netlist was not simulated. |
-| IOMMU proof sizes | The IOMMU channel proofs run at ID width 1, burst lengths 0 and 1 and at most three open transactions (four in `iommu_read_order_deep`), with 2 page-number bits and 2 data bits free, against 16 open transactions in the design. They prove at most one response per transaction, not that every transaction is answered. W routing (`iommu_write_routing`) is bounded at 10 cycles, the W router and response unit jobs at 20 cycles. A read progress proof did not finish (frame 39 after 34 minutes) and was not kept. |
+| TLB block's layout on this RTL | `make pnr` and `make gates-routed` ran on the release 1.0 RTL. `make equiv-release` proves the RTL of both builds equivalent to it with `BG_ASAP7` defined, the fakeram macros as the same black box on both sides and the clock-gate cell by its gate-level model. No equivalence check of the synthesized netlists was run, and `make synth` on this RTL gives 34,718 and 57,307 cells against 34,315 and 57,445 at release, because the technology mapping follows the changed names and order. |
+| IOMMU coverage | One branch of `bg_iommu_resp` (line 183, the write error state waiting while the B slice is full) is never taken. The address channel hands off an error only once every issued transaction of its channel has completed, so the B slice should then be empty, but this was not proved, and the branch stays in the count. The core's units inside the IOMMU are reported apart for information and held to the target in the TLB block's rows. 17 of the core's cover points cannot be reached in the IOMMU, because commands use only the first fence port. |
+| IOMMU proof sizes | The IOMMU channel proofs run at ID width 1, burst lengths 0 and 1 and at most three open transactions (four in `iommu_read_order_deep`), with 2 page-number bits and 2 data bits free, against 16 open transactions in the design. W routing (`iommu_write_routing`) is bounded at 10 cycles, the W router and response unit jobs at 20 cycles. That every transaction is answered is proved for the read channel only (`iommu_read_bound_free`), and in cycles that no neighbour blocks, not in plain cycles. A read job that assumed neighbours answering within 2 cycles and a write job in the unblocked form each ran over 20 minutes in PDR without a result, and a BMC of the write job found no counterexample up to step 12. Neither was kept, so the write channel's bound is checked in simulation only. Whether 3 is the least step constant was not found, and the per-transaction totals, 4 x (AxLEN + 5) cycles for a read and 6 x (AxLEN + 5) for a write, are an argument over the proved step bound. |
 | IOMMU unit testbenches | The unit testbenches of the address channel, the W router, the response unit and the register file check against models that their designers wrote from the same rules as the RTL, so those models are not independent. The reference model and the top-level tests in `dv/iommu` were written from the documents alone. |
-| IOMMU mutants | Every one of the IOMMU's 30 rows is caught by a unit testbench. Rows 20 and 28 are waived (reset values that are never read), which uses both waivers of that table. No IOMMU row is run against a top-level test. |
+| IOMMU mutants | Rows 20 and 28 are waived (reset values that are never read), which uses both waivers of that table. They also survive every top-level test, which is consistent with the waiver but no proof, and no equivalence proof was run for them. Of the 20 top-level kills by an assertion, 11 came from a unit's own checker bound inside the top level, and whether the scoreboard would have failed later was not measured. |
 | IOMMU command timing in tests | The DMA tests see a command's completion at the STATUS read that finds CMD_BUSY clear, a few cycles late, and `CommandFormsTest` bounds the drain by the run of PTE port activity, which includes newer transactions (its slack is never below 10 cycles). The drain rule is checked exactly by the channel proofs and the order checkers, not by these tests. |
-| IOMMU checkers | The TLB block's bound, cover and activity checkers bind to `bg_tlb_top`, so they do not run in the IOMMU. Its core units keep their own per-unit checkers there. The tied walker mode is proved at unit level (`miss_tracker_tied`), but the response-bound proofs of the miss tracker were not run in that mode. |
-| IOMMU stimulus limits | Only `ID_WIDTH` 4 is simulated. The random test changes leaf PTEs only, because the model reads every PTE of a walk from one page-table image. Records dropped by a full fault queue in the random test are not checked. The order of records from different channels in one cycle is printed, not checked, and "about 135" cycles for a device's second walk is checked as at most 140. |
+| IOMMU layout memory | Detailed routing of the whole IOMMU took 89 minutes at six threads and peaked at 22.7 GB, close to the 24 GB of the machine, so jobs beside it must stay small, or the router must run with fewer threads. |
+| IOMMU stimulus limits | Only `ID_WIDTH` 4 is simulated. The random test changes a pointer PTE only while no transaction under it is queued or open, and uses those pages again only after a PSCID-only or global command has completed, so a walk racing a pointer write and a pointer change followed by a command with an address are not exercised, and the model's one-image walk relies on this. Most fault records of the random test can be made anywhere in a window of up to 199 cycles (5 of 269 have an exact cycle), so there the order of records of different channels is checked only where the windows and the register reads fix it. The order of walk-fault records made close together is printed, not checked, and "about 135" cycles for a device's second walk is checked as at most 140. |
 | IOMMU ordering model timing | The requirements ask for the channel ordering to be model-checked before its RTL is written. The rules were fixed first, and the model and the front end's RTL were written from them side by side. The first model run ended a few minutes after the front end's first RTL commit. It found no counterexample to the rules, and the RTL was not changed because of it. |
 | IOMMU upstream masters | The upstream DMA masters are built on cocotbext-axi's AXI channel sources and sinks rather than its `AxiMaster`, because `AxiMaster` splits every burst at a 4 KiB boundary (a crossing burst is the stimulus of cause 260) and cannot hold W back from its AW. Downstream, cocotbext-axi's `AxiRam` answers. |
