@@ -183,6 +183,7 @@ module bg_iommu_bound_checker
   logic   up_wait;
   logic   w_up_wait;
   logic   w_down_wait;
+  logic   stall_q;
   logic   blocked;
 
   assign front       = entry_q[0];
@@ -194,7 +195,15 @@ module bg_iommu_bound_checker
   assign up_wait     = s_valid && !s_ready;
   assign w_up_wait   = IS_WRITE && !front.w_up_done && !s_wvalid;
   assign w_down_wait = IS_WRITE && !front.error && !front.w_down_done && m_wvalid && !m_wready;
-  assign blocked     = core_wait || issue_wait || down_wait || up_wait || w_up_wait || w_down_wait;
+  assign blocked     = core_wait || issue_wait || down_wait || up_wait || w_up_wait || w_down_wait ||
+      stall_q;
+
+  // The R, B and W register slices take no beat in the cycle after their output stalls, because
+  // their input ready is a flop, so that cycle is counted with the stall.
+  always_ff @(posedge clk) begin
+    if (!rst_n) stall_q <= 1'b0;
+    else stall_q <= up_wait || w_down_wait;
+  end
 
   // STEPS OF THE OLDEST
   // A step ends at one of the oldest transaction's own events (take, issue, last downstream
