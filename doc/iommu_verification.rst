@@ -365,6 +365,8 @@ A cycle of the oldest transaction is blocked by a neighbour when
 - it is a write whose W beats are not all taken upstream, and WVALID is low,
 - it is a write whose W beats are not all sent downstream, and downstream WVALID is high with
   WREADY low.
+- the cycle before was blocked by RREADY or BREADY low upstream or by WREADY low downstream,
+  because the R, B and W register slices take no beat in the cycle after their output stalls.
 
 The checker asserts two properties in the formal job and in every simulation:
 
@@ -394,7 +396,9 @@ The sum of steps, and the extension to the build sizes, are arguments over the p
 bound. At ID width 4, 16 open and AxLEN up to 255 the step bound of the oldest transaction stays
 3 + (AxLEN + 1), because the number of open transactions and IDs does not enter it and each
 further beat passes the one-beat-per-cycle R, W or B path in one cycle, as the proof shows for
-AxLEN 0 and 1. The simulation checker therefore asserts ``bound_step`` with the proof's figure
+AxLEN 0 and 1. The cycle after a slice's output stalls is the exception, and the checker counts
+it as blocked. A first form of the checker counted it and fired in ``RandomTest`` on a 16-beat
+read with several RREADY stalls, which the proof's bursts of at most two beats cannot show. The simulation checker therefore asserts ``bound_step`` with the proof's figure
 and the sum over the steps, at most 4 x (AxLEN + 5) unblocked cycles for a read and
 6 x (AxLEN + 5) for a write. At the end of every simulation it prints the transaction with the
 least slack against that sum as ``BOUND iommu <channel> worst N of M``, with the longest wait
