@@ -292,8 +292,8 @@ Formal proofs
 
 Every SymbiYosys job in ``dv/formal`` has a make target of its own (``formal-port`` and so
 on), which fails unless sby leaves a PASS result. An undecided or timed-out proof fails.
-``make formal`` runs every job but six in CI, and ``make formal-extra`` runs those six (see
-below the table). Each job proves the immediate assertions under ``FORMAL`` in the bound
+``make formal`` runs every job but seven in CI, and ``make formal-extra`` runs those seven
+(the six named below the table and the IOMMU's ``iommu_read_order_deep``). Each job proves the immediate assertions under ``FORMAL`` in the bound
 checkers of its units, and every one of those properties is also a concurrent assertion that
 Verilator checks in every simulation. Unit jobs wrap the unit in a harness (``bg_*_formal``)
 whose assumptions hold its neighbours to their documented interface rules, and the top-level
