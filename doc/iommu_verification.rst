@@ -682,9 +682,11 @@ model's channel order reversed, ``FaultTest`` failed with 47 errors, and with th
 after the records of its cycle it failed on the pop race. ``RandomTest`` on seed 301 passed
 with the reversed order, because few of its records have an exact window.
 
-The bound checkers passed in all 14 top-level tests of ``make test`` (``test_iommu.py`` and
-``test_iommu_control.py``). The figures are the oldest transaction's cycles not blocked by a
-neighbour against the sum of its step bounds, over those 14 tests.
+The bound checkers passed in all 17 top-level tests (``test_iommu.py``,
+``test_iommu_control.py`` and ``test_iommu_corner.py``), run once more with the checker's
+stall rule. The figures are the oldest transaction's cycles not blocked by a neighbour against
+the sum of its step bounds, for the transaction with the least slack of each test, over those
+17 tests.
 
 .. list-table::
    :header-rows: 1
@@ -695,20 +697,20 @@ neighbour against the sum of its step bounds, over those 14 tests.
      - Longest wait as the oldest, in cycles
    * - display AR
      - 3 of 20
-     - 18 of 80
-     - 453
+     - 16 of 80
+     - 459
    * - display AW
      - 4 of 30
-     - 4 of 30
-     - 178
+     - 5 of 36
+     - 377
    * - camera AR
      - 3 of 20
      - 3 of 20
      - 609
    * - camera AW
      - 4 of 30
-     - 18 of 120
-     - 302
+     - 16 of 120
+     - 377
 
 What the tests leave out:
 

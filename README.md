@@ -238,7 +238,7 @@ the memory returns each R beat 20 cycles after the AR transfer.
 | routed netlist from X in Icarus, reset ending with `qreq_n` high and low | known, and the Q-Channel states of the interface | pass, both | pass, both | `gates-routed` |
 | routed netlist under `LatencyTest` | pass | pass, same figures as RTL | pass, same figures as RTL | `gates-routed` |
 | `.ci/run` on a clean clone of this code's last code commit, eight cores, empty HOME, the Debian packages installed by the run itself | half an hour (aim) | 281 passed, 0 failed, 2,461 s (41 min): setup, lint, elab and test 8.7 min (272 test items in 7.3 min), coverage 7.5 min, formal 15.5 min, mutants 9.4 min (TLB block 3.7, IOMMU 5.7) | | `.ci/run` (`make lint elab test coverage formal mutants`) |
-| lint waivers, coverage exclusions and timing exceptions, each with its reason | every one | 4 waivers in `rtl/bg_lint.vlt` (one for the IOMMU's tied miss tracker), 2 exclusions in `dv/coverage/exclusions.csv` (small build), 1 false path (`qreq_n`, synchronized) in `syn/constraints.sdc`, each with its reason | | `lint`, `coverage`, `pnr` |
+| lint waivers, coverage exclusions and timing exceptions, each with its reason | every one | 4 waivers in `rtl/bg_lint.vlt` (one for the IOMMU's tied miss tracker), 5 exclusions in `dv/coverage/exclusions.csv` (2 in the small build, 3 IOMMU default arms), 1 false path (`qreq_n`, synchronized) in `syn/constraints.sdc`, each with its reason | | `lint`, `coverage`, `pnr` |
 | corner cases of the requirements, each driven by a named test (see Verification, Top-level tests) | pass | pass | pass | `test` |
 | lint (Verilator `-Wall`, slang) and elaboration checks, each build | no warning, latch, loop, undriven or multiply driven net | pass | pass | `lint`, `elab` (in `.ci/run`) |
 
@@ -365,11 +365,11 @@ memory that answers 20 cycles after each AR transfer.
 | ports with minimum and maximum delays after synthesis | all | 1,496 of 1,496 | `synth` (`synth-iommu`) |
 | lint and elaboration of the IOMMU with its checkers | no warning, latch, loop, undriven or multiply driven net | pass | `lint`, `elab` |
 | every read answered once: a last R beat only for an open ID, and each step of the oldest open read within 3 + (ARLEN + 1) cycles that no neighbour blocks (at most 4 steps) | a bound, proved | PASS, PDR, unbounded, ID width 1, lengths 0 and 1, three open, every neighbour free (368 to 792 s) | `formal` (`iommu_read_bound_free`) |
-| the same bound as SVA at build sizes: unblocked cycles of the oldest transaction against the sum of its step bounds, at the least slack seen, per channel (display AR, display AW, camera AR, camera AW) | within the bound | 3 of 20, 4 of 30, 3 of 20, 4 of 30; most unblocked cycles 18 of 80 (display AR); longest wait as the oldest, blocked cycles included, 453, 178, 609 and 302 cycles (`bg_iommu_bound_checker`, printed in every IOMMU simulation) | `coverage` (every IOMMU top-level test) |
+| the same bound as SVA at build sizes: unblocked cycles of the oldest transaction against the sum of its step bounds, at the least slack seen, per channel (display AR, display AW, camera AR, camera AW) | within the bound | 3 of 20, 4 of 30, 3 of 20, 4 of 30; longest wait as the oldest, blocked cycles included, 459, 377, 609 and 377 cycles (`bg_iommu_bound_checker`, printed in every IOMMU simulation) | `coverage` (every IOMMU top-level test) |
 | core checkers in the IOMMU (no two valid entries matching, no translation from before a fence after its done, response bound with the tied walkers, read counters) | no assertion | bound to every unit of the core, no assertion in any IOMMU test | `coverage` (every IOMMU top-level test) |
 | SRAM-wrapper, walker, walk-cache and PTE read enables toggling in 1,000 idle cycles after traffic, a fault and a command | 0 | 0 toggles, 0 cycles high | `coverage` (`IdleActivityTest`) |
-| line and branch coverage of the IOMMU's own RTL (`rtl/iommu/*.sv`), 3 exclusions | 90 % | {IOMMU_LINES} lines, {IOMMU_BRANCHES} branches | `coverage` |
-| IOMMU cover points (`bg_iommu_cover`) | each hit | {IOMMU_POINTS} | `coverage` (`CornerCoverTest` hits every one) |
+| line and branch coverage of the IOMMU's own RTL (`rtl/iommu/*.sv`), 3 exclusions | 90 % | 100.0 % (339/339) lines, 99.3 % (139/140) branches | `coverage` |
+| IOMMU cover points (`bg_iommu_cover`) | each hit | 72 of 72 | `coverage` (`CornerCoverTest` hits every one) |
 | layout, whole: nets not routed, router DRC violations | 0, 0 | 0, 0 | `pnr` (`pnr-iommu`) |
 | layout: worst setup slack, WC and BC, 3.0 ns | 0 or more | +472.2 ps, +828.8 ps | `pnr` (`pnr-iommu`) |
 | layout: worst hold slack, WC and BC | 0 or more | +50.8 ps, +24.8 ps | `pnr` (`pnr-iommu`) |
