@@ -54,10 +54,21 @@ Release 1.1 is the first release with both blocks, on the RTL of this commit.
   requirements at 3.0 ns, and its synthesized and routed netlists pass `make gates-iommu` and
   `make gates-routed-iommu`.
 
+| sign-off check | TLB small | TLB large | IOMMU | make target |
+|---|---|---|---|---|
+| RTL the layout and gate-level runs used | release 1.0, proved equivalent to this commit's by `equiv-release` | release 1.0, proved equivalent to this commit's by `equiv-release` | this commit | |
+| nets not routed, router DRC violations | 0, 0 | 0, 0 | 0, 0 | `pnr` |
+| worst setup slack at WC and BC, 3.0 ns | +448.4 ps, +797.4 ps | +372.3 ps, +747.6 ps | +472.2 ps, +828.8 ps | `pnr` |
+| worst hold slack at WC and BC | +80.5 ps, +8.8 ps | +74.2 ps, +25.4 ps | +50.8 ps, +24.8 ps | `pnr` |
+| ports with separate minimum and maximum delays | 831 of 831 | 831 of 831 | 1,496 of 1,496 | `pnr` |
+| synthesized netlist from X and under one top-level test | pass | pass | pass | `gates` |
+| routed netlist from X and under one top-level test | pass | pass | pass | `gates-routed` |
+
 Not run for release 1.1: the TLB block's `make pnr`, `make gates` and `make gates-routed`
-(release 1.0 RTL, proved equivalent), `make formal-extra` but `iommu_read_order_deep`
-(release 1.0 RTL), the TLB block's rows of `make mutants-top`, `make soak` and `make model`
-(earlier RTL with the same models), and the QEMU and Spike cross-checks outside the CI run.
+(release 1.0 RTL, proved equivalent), `make formal-extra` (its TLB jobs ran on the release
+1.0 RTL and `iommu_read_order_deep` on this IOMMU RTL at an earlier commit), the TLB block's
+rows of `make mutants-top`, `make soak`, and `make model` (the same models ran at an earlier
+commit). The QEMU and Spike cross-checks ran only inside the CI run.
 Every target of the requirements is given beside its figure and make target under Measured
 results and IOMMU results, and no known issue is a data corruption, a lost or duplicated
 response or a hang.
