@@ -246,7 +246,8 @@ IOMMU plan
 
 The IOMMU's plan was reviewed in the same way by a reviewer who read the requirements, the
 translation block's plan and interface note, and the IOMMU plan. The rows below held for the
-plan and were fixed in it before any IOMMU RTL was written. IOMMU top-level tests are in
+plan and were fixed in it before any IOMMU RTL was written, except row I7, which the top-level
+mutant run found later and which was fixed in the interface note. IOMMU top-level tests are in
 ``dv/iommu``, and the TLB block's tests in ``dv/top``.
 
 .. list-table::
@@ -307,3 +308,11 @@ plan and were fixed in it before any IOMMU RTL was written. IOMMU top-level test
      - minor
      - The TLB block's interface note states that every port takes every access type.
      - ``AccessTypePortTest`` (TLB block, both builds)
+   * - I7
+     - The interface gave no read value for the write-only CMD and FQ_POP, and no top-level
+       test read an unlisted offset or wrote 0 to a write-1-to-clear bit, so a read mux that
+       returns ones there and an overflow flag cleared by any FQ_STATUS write passed every
+       top-level test (mutant rows 12 and 26).
+     - minor
+     - The interface states that the write-only registers read 0.
+     - ``RegisterMapTest``, ``make mutants-top-iommu``
