@@ -248,7 +248,7 @@ the memory returns each R beat 20 cycles after the AR transfer.
 | layout: core utilization and die | none | 41.5 %, 118.00 x 118.00 um | 41.6 %, 161.75 x 161.75 um | `pnr` |
 | routed netlist from X in Icarus, reset ending with `qreq_n` high and low | known, and the Q-Channel states of the interface | pass, both | pass, both | `gates-routed` |
 | routed netlist under `LatencyTest` | pass | pass, same figures as RTL | pass, same figures as RTL | `gates-routed` |
-| `.ci/run` on a clean clone of this code's last code commit, eight cores, empty HOME, the Debian packages installed by the run itself | half an hour (aim) | 281 passed, 0 failed, 2,461 s (41 min): setup, lint, elab and test 8.7 min (272 test items in 7.3 min), coverage 7.5 min, formal 15.5 min, mutants 9.4 min (TLB block 3.7, IOMMU 5.7) | | `.ci/run` (`make lint elab test coverage formal mutants`) |
+| `.ci/run` on a clean clone of this code's last code commit, empty HOME | half an hour on eight cores (aim), under 100 minutes on two | held to six cores (`taskset -c 2-7`) while the two-core run held the other two: 328 passed, 0 failed, 917 s (15.3 min), of it lint and elab 15 s, tests and coverage 536 s (319 test items), mutants 348 s, with the proofs beside them (492 s); two cores (`taskset -c 0,1`): 328 passed, 0 failed, 2,178 s (36.3 min), of it tests and coverage 1,431 s, mutants 714 s, proofs beside them 1,376 s | | `.ci/run` (`make lint elab coverage formal mutants`) |
 | lint waivers, coverage exclusions and timing exceptions, each with its reason | every one | 4 waivers in `rtl/bg_lint.vlt` (one for the IOMMU's tied miss tracker), 5 exclusions in `dv/coverage/exclusions.csv` (2 in the small build, 3 IOMMU default arms), 1 false path (`qreq_n`, synchronized) in `syn/constraints.sdc`, each with its reason | | `lint`, `coverage`, `pnr` |
 | corner cases of the requirements, each driven by a named test (see Verification, Top-level tests) | pass | pass | pass | `test` |
 | lint (Verilator `-Wall`, slang) and elaboration checks, each build | no warning, latch, loop, undriven or multiply driven net | pass | pass | `lint`, `elab` (in `.ci/run`) |
@@ -418,7 +418,7 @@ limit of a measurement, with its reason. No test of the suite fails at this comm
 | Murphi models | The models leave out global entries, the walk cache, Svnapot, the superpage flags and PTE changes, the message model has one port per hart and one walker, and the join of a waiting request to a new walk is not reached in the pipeline model (see Ordering and replay, What the models leave out). |
 | coverage counters | Verilator 5.052 generates no counter for the case arms of `vpn_mask` in `bg_pkg` and `vpn_part` in `bg_ptw`, so seven lines read zero in every run and count as missed. Toggle, expression and FSM coverage are not measured. |
 | gate-level scope | `make gates` runs the synthesized netlists with zero delay and no SDF. The walk and lookup counters need internal nets, so they are off in gate-level runs. The IOMMU's netlists run `GateTest` without the bound checkers, which are not part of a netlist. Their RLAST, WLAST, RRESP and BRESP come from register-slice payload flops without reset, so the reset check holds them known only while their valid is high. |
-| CI time over the aim | The requirements aim CI at half an hour. The last `.ci/run` took 41 minutes on eight cores, so it misses the aim by 11 minutes. Formal is the longest stage (15.5 minutes), and `stlb_bound` ends last in it. The IOMMU adds its lint and elaboration (seconds), its 34 test items inside the test stage, its formal jobs, which all end before `stlb_bound`, and its 28 mutant rows (5.7 minutes), so it adds well under the ten minutes allowed. The run before the IOMMU took 38 minutes. |
+| CI time on eight cores | The half-hour aim is stated for eight cores. The run of this code was held to six cores while a two-core run used the other two, and took 15.3 minutes, so no run on eight cores alone was measured. The tests run once, in the coverage pass, and the proofs run beside the tests and the mutants from the start, so the proofs set the wall time only on two cores. |
 | TLB block's layout on this RTL | `make pnr` and `make gates-routed` ran on the release 1.0 RTL. `make equiv-release` proves the RTL of both builds equivalent to it with `BG_ASAP7` defined, the fakeram macros as the same black box on both sides and the clock-gate cell by its gate-level model. No equivalence check of the synthesized netlists was run, and `make synth` on this RTL gives 34,718 and 57,307 cells against 34,315 and 57,445 at release, because the technology mapping follows the changed names and order. |
 | IOMMU coverage | One branch of `bg_iommu_resp` (line 183, the write error state waiting while the B slice is full) is never taken. The address channel hands off an error only once every issued transaction of its channel has completed, so the B slice should then be empty, but this was not proved, and the branch stays in the count. The core's units inside the IOMMU are reported apart for information and held to the target in the TLB block's rows. 17 of the core's cover points cannot be reached in the IOMMU, because commands use only the first fence port. |
 | IOMMU proof sizes | The IOMMU channel proofs run at ID width 1, burst lengths 0 and 1 and at most three open transactions (four in `iommu_read_order_deep`), with 2 page-number bits and 2 data bits free, against 16 open transactions in the design. W routing (`iommu_write_routing`) is bounded at 10 cycles, the W router and response unit jobs at 20 cycles. That every transaction is answered is proved for the read channel only (`iommu_read_bound_free`), and in cycles that no neighbour blocks, not in plain cycles. A read job that assumed neighbours answering within 2 cycles and a write job in the unblocked form each ran over 20 minutes in PDR without a result, and a BMC of the write job found no counterexample up to step 12. Neither was kept, so the write channel's bound is checked in simulation only. Whether 3 is the least step constant was not found, and the per-transaction totals, 4 x (AxLEN + 5) cycles for a read and 6 x (AxLEN + 5) for a write, are an argument over the proved step bound. |
