@@ -418,7 +418,7 @@ limit of a measurement, with its reason. No test of the suite fails at this comm
 | Murphi models | The models leave out global entries, the walk cache, Svnapot, the superpage flags and PTE changes, the message model has one port per hart and one walker, and the join of a waiting request to a new walk is not reached in the pipeline model (see Ordering and replay, What the models leave out). |
 | coverage counters | Verilator 5.052 generates no counter for the case arms of `vpn_mask` in `bg_pkg` and `vpn_part` in `bg_ptw`, so seven lines read zero in every run and count as missed. Toggle, expression and FSM coverage are not measured. |
 | gate-level scope | `make gates` runs the synthesized netlists with zero delay and no SDF. The walk and lookup counters need internal nets, so they are off in gate-level runs. The IOMMU's netlists run `GateTest` without the bound checkers, which are not part of a netlist. Their RLAST, WLAST, RRESP and BRESP come from register-slice payload flops without reset, so the reset check holds them known only while their valid is high. |
-| CI time on eight cores | The half-hour aim is stated for eight cores. The run of this code was held to six cores while a two-core run used the other two, and took 15.3 minutes, so no run on eight cores alone was measured. The tests run once, in the coverage pass, and the proofs run beside the tests and the mutants from the start, so the proofs set the wall time only on two cores. |
+| CI time on eight cores | The half-hour aim is stated for eight cores. The run of this code was held to six cores while a two-core run used the other two, and took 15.3 minutes, so no run on eight cores alone was measured. The tests run once, in the coverage pass, and the proofs run beside the tests and the mutants from the start. |
 | TLB block's layout on this RTL | `make pnr` and `make gates-routed` ran on the release 1.0 RTL. `make equiv-release` proves the RTL of both builds equivalent to it with `BG_ASAP7` defined, the fakeram macros as the same black box on both sides and the clock-gate cell by its gate-level model. No equivalence check of the synthesized netlists was run, and `make synth` on this RTL gives 34,718 and 57,307 cells against 34,315 and 57,445 at release, because the technology mapping follows the changed names and order. |
 | IOMMU coverage | One branch of `bg_iommu_resp` (line 183, the write error state waiting while the B slice is full) is never taken. The address channel hands off an error only once every issued transaction of its channel has completed, so the B slice should then be empty, but this was not proved, and the branch stays in the count. The core's units inside the IOMMU are reported apart for information and held to the target in the TLB block's rows. 17 of the core's cover points cannot be reached in the IOMMU, because commands use only the first fence port. |
 | IOMMU proof sizes | The IOMMU channel proofs run at ID width 1, burst lengths 0 and 1 and at most three open transactions (four in `iommu_read_order_deep`), with 2 page-number bits and 2 data bits free, against 16 open transactions in the design. W routing (`iommu_write_routing`) is bounded at 10 cycles, the W router and response unit jobs at 20 cycles. That every transaction is answered is proved for the read channel only (`iommu_read_bound_free`), and in cycles that no neighbour blocks, not in plain cycles. A read job that assumed neighbours answering within 2 cycles and a write job in the unblocked form each ran over 20 minutes in PDR without a result, and a BMC of the write job found no counterexample up to step 12. Neither was kept, so the write channel's bound is checked in simulation only. Whether 3 is the least step constant was not found, and the per-transaction totals, 4 x (AxLEN + 5) cycles for a read and 6 x (AxLEN + 5) for a write, are an argument over the proved step bound. |
