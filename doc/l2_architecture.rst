@@ -214,7 +214,8 @@ Registers and Q-Channel
 The register file (``bg_l2_regs``) sits on the APB port. Its ``pready`` passes the top's reset
 gate like every other handshake output, and ``irq`` comes straight from its flop. The
 maintenance unit is not built yet, so the register file sees it as never busy and never done,
-and a MAINT_CMD write starts nothing.
+and a MAINT_CMD write starts nothing. MAINT_BUSY still rises at that write and stays high,
+because the register file clears it only at the unit's done.
 
 The error record takes one event per source and cycle. When several sources report in one
 cycle, the lowest-numbered one is recorded and the others are counted.

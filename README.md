@@ -537,7 +537,7 @@ limit of a measurement, with its reason. The tests that fail are marked in
 | IOMMU unit testbenches | The unit testbenches of the address channel, the W router, the response unit and the register file check against models that their designers wrote from the same rules as the RTL, so those models are not independent. The reference model and the top-level tests in `dv/iommu` were written from the documents alone. |
 | IOMMU mutants | Rows 20 and 28 are waived (reset values that are never read), which uses both waivers of that table. They also survive every top-level test, which is consistent with the waiver but no proof, and no equivalence proof was run for them. Of the 20 top-level kills by an assertion, 11 came from a unit's own checker bound inside the top level, and whether the scoreboard would have failed later was not measured. |
 | IOMMU command timing in tests | The DMA tests see a command's completion at the STATUS read that finds CMD_BUSY clear, a few cycles late, and `CommandFormsTest` bounds the drain by the run of PTE port activity, which includes newer transactions (its slack is never below 10 cycles). The drain rule is checked exactly by the channel proofs and the order checkers, not by these tests. |
-| L2 units not in the top | The I/O port (`bg_l2_io`) and maintenance (`bg_l2_maint`) are not built. Until they are, no transfer is taken on `io_axi` (its ready outputs are low), and a MAINT_CMD write starts nothing, so MAINT_BUSY stays low and MAINT_DONE is never set. Without flush all, a line that is dirty in the L2 stays dirty until it is evicted, and the Q-Channel denies every request while any line is dirty. Design review rows L2 (I/O write order) and L5 (flush-all time) have no test yet for this reason. |
+| L2 units not in the top | The I/O port (`bg_l2_io`) and maintenance (`bg_l2_maint`) are not built. Until they are, no transfer is taken on `io_axi` (its ready outputs are low), and a MAINT_CMD write sets MAINT_BUSY, which never clears, so MAINT_DONE is never set and every later MAINT_CMD write sets CMD_ERROR. A program that waits for MAINT_BUSY to clear waits for ever. The Q-Channel does not count that command as running. Without flush all, a line that is dirty in the L2 stays dirty until it is evicted, and the Q-Channel denies every request while any line is dirty. Design review rows L2 (I/O write order) and L5 (flush-all time) have no test yet for this reason. |
 | L2 error record | The entry table reports probe answers and GrantAcks that no entry expects, but the link checkers bound in the top stop a top-level test at such a message, so these events are raised only in the entry table's unit testbench, which has no register file. A stray GrantAck has no address and is recorded at address 0.  |
 | L2 `RegisterMapTest` | Every register's reset value, access type and width pass, but the flush all that the test starts never completes, because maintenance is not built, so MAINT_DONE and the checks after it fail. |
 | L2 `QChannelTest` | Deny and accept, the wake with its init sweep, and the closed ports pass. The L2 answers a request two cycles after its A channels close, where the interface gives one, `qactive` does not yet count I/O valids, and I/O transfers are not taken, because the I/O port is not built. |
