@@ -172,7 +172,8 @@ Signal                            Width Direction Meaning
 ``mem_axi_arcache``               4     out       0011 (normal, bufferable, modifiable)
 ``mem_axi_arprot``                3     out       000
 ``mem_axi_arqos``                 4     out       0
-``mem_axi_rvalid``, ``rready``    1, 1  in, out   read data handshake, ``rready`` always high
+``mem_axi_rvalid``, ``rready``    1, 1  in, out   read data handshake, ``rready`` high in
+                                                  every cycle from the second cycle after reset
 ``mem_axi_rid``                   4     in        transaction entry
 ``mem_axi_rdata``                 64    in        read data
 ``mem_axi_rresp``                 2     in        response, EXOKAY is taken as OKAY
@@ -184,8 +185,9 @@ Signal                            Width Direction Meaning
 ``mem_axi_wdata``                 64    out       write data
 ``mem_axi_wstrb``                 8     out       byte strobes
 ``mem_axi_wlast``                 1     out       last beat
-``mem_axi_bvalid``, ``bready``    1, 1  in, out   write response handshake, ``bready`` always
-                                                  high
+``mem_axi_bvalid``, ``bready``    1, 1  in, out   write response handshake, ``bready`` high
+                                                  in every cycle from the second cycle after
+                                                  reset
 ``mem_axi_bid``                   4     in        transaction entry
 ``mem_axi_bresp``                 2     in        response, EXOKAY is taken as OKAY
 ================================= ===== ========= =============================================
@@ -420,7 +422,8 @@ Memory port
 
 Each memory transaction carries the AXI ID of the transaction entry that issued it. Every
 transfer is INCR with 8-byte beats (AxSIZE 3), AxCACHE 0011, AxPROT 000, AxLOCK 0 and AxQOS 0,
-and ``mem_axi_rready`` and ``mem_axi_bready`` are high in every cycle out of reset.
+and ``mem_axi_rready`` and ``mem_axi_bready`` are high in every cycle from the second cycle after
+reset.
 
 ============== ============================================================================
 Transfer       Form
@@ -433,10 +436,10 @@ write-around   AW from the lowest to the highest 8-byte word the I/O operation o
 ============== ============================================================================
 
 R beats of different IDs may be interleaved. W beats follow the order of their AWs, and the
-first W beat of a burst is never presented before its AW. A victim's writeback and a
-write-around hold their line until their B arrives, so no request for that line proceeds, and
-no refill reads memory, before a write to that line has landed. A poisoned line is never
-written back.
+first W beat of a burst is never presented before the cycle in which its AW is first presented.
+A victim's writeback and a write-around hold their line until their B arrives, so no request
+for that line proceeds, and no refill reads memory, before a write to that line has landed.
+A poisoned line is never written back.
 
 I/O port
 --------
@@ -571,16 +574,17 @@ Q-Channel
 The L2 is quiescent when no transaction entry is active, every port queue is empty, no
 maintenance command runs, no APB access is open, no core holds a line and no line is dirty.
 Software therefore stops the cores' accesses through the L2 and flushes all before it asks for
-power-down, because the flush probes every holder toN and writes every dirty line back.
+power-down, because the flush probes every holder toN and writes every dirty line back. A beat
+counts toward quiescence from the cycle after its handshake.
 
 When the synchronized ``qreq_n`` falls, the A channels of both links, the I/O port's AR and AW
 channels and the register port (``pready``) close. One cycle later the L2 accepts
 (``qaccept_n`` low) if it is quiescent and denies (``qdeny`` high) otherwise. The B, C, D and
 E channels, the I/O port's W, R and B channels and the memory port stay open so that traffic in
-flight can finish. After a deny the ports reopen when ``qreq_n`` rises again. After an accept
-the ports stay closed until ``qreq_n`` rises, and then the init sweep invalidates every line
-before any port opens, because the clock may have been stopped and the tags lost. Registers,
-the error record and the counters keep their contents.
+flight can finish. After a deny the ports reopen in the cycle in which ``qdeny`` falls. After an
+accept the ports stay closed until ``qreq_n`` rises, and then the init sweep invalidates every
+line before any port opens, because the clock may have been stopped and the tags lost.
+Registers, the error record and the counters keep their contents.
 
 ``qactive`` is high in any cycle in which an A, C or E beat on either link, an I/O AR, AW or W
 beat, or ``psel`` is presented, and in the cycle after one in which the L2 was not quiescent.
