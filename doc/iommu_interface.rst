@@ -177,9 +177,8 @@ AxREADY is high. A "20-cycle memory" returns each PTE R beat 20 cycles after its
 Misses of the display and of the camera never wait for each other, because each device has
 its own walker. A device whose AR and AW channels miss at once serves them one after the
 other on its walker, so the second answers after the first walk, near 135 cycles. A channel
-whose core queue holds two untranslated transactions takes no further one until the older is
-translated, and an upstream AxREADY can also fall while 16 transactions of the channel are
-open.
+takes no further transaction while its newest one is untranslated, and an upstream AxREADY can
+also fall while 16 transactions of the channel are open.
 
 W, R and B each add at most one cycle and carry one beat per cycle.
 
@@ -230,10 +229,11 @@ which stays set until software clears it. A pop in the same cycle makes room fir
 Registers
 ---------
 
-The registers are 32 bits wide at word offsets. Unlisted offsets read 0 and ignore writes.
-The write-only registers (CMD, FQ_POP) read 0. Every field resets to 0. Read data is sampled in the setup phase (``psel`` high, ``penable``
-low) and presented in the access phase. ``pready`` is high in every access phase except while
-the Q-Channel has the ports closed. Then it is held low and the access waits.
+The registers are 32 bits wide at word offsets. Unlisted offsets read 0 and ignore writes,
+and unlisted bits read 0. The write-only registers (CMD, FQ_POP) read 0. Every field resets
+to 0. Read data is sampled in the setup phase (``psel`` high, ``penable`` low) and presented in
+the access phase. ``pready`` is high in every access phase except while the Q-Channel has the
+ports closed. Then it is held low and the access waits.
 
 ======== ================= ====== =========================================================
 Offset   Register          Access Fields
@@ -310,7 +310,8 @@ a moment with nothing outstanding, and it cannot starve under steady DMA.
 
 After completion no access translated from a PTE read before the command was started is
 issued downstream or outstanding, so the driver may reuse the page. The command's completion
-clears CMD_BUSY and sets CMD_DONE.
+clears CMD_BUSY and sets CMD_DONE. Command latency is counted from the access phase of the CMD
+write to the last cycle in which CMD_BUSY is high.
 
 The core meets the TLB block's fence targets from the cycle after the CMD write: a global
 command is done within 4 cycles after the walks in flight retire, and a PSCID-only command
