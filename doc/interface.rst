@@ -116,8 +116,10 @@ cycle.
 
 Each port holds at most two requests that have not yet been answered. A port also takes no
 new request while its newest request is still being translated, so responses leave every port
-in request order. Ports are independent. A micro-TLB hit on one port proceeds while another
-port waits for a walk.
+in request order. While the Q-Channel keeps the ports open, ``req_ready`` is high in every
+cycle in which the port holds at most one unanswered request and that request is translated.
+Ports are independent. A micro-TLB hit on one port proceeds while another port waits for a
+walk.
 
 Every field of the request, together with the hart's ``satp`` in the transfer cycle, is
 captured at transfer. The translation of that request uses exactly these values, whatever
@@ -319,10 +321,10 @@ the privileged specification allows. A fence takes effect for both harts, whiche
 issued it. A cached translation covers ``fence_vaddr`` when its page (4 KiB, 64 KiB, 2 MiB or
 1 GiB) contains it.
 
-The guarantee is this. After ``fence_done``, no port ever receives a translation covered by
-the fence that was made from a PTE read before the fence was transferred. This holds for
-requests transferred before the fence as well, because those are translated again (see
-Responses). Faults are translations in this sense.
+The guarantee is this. From the cycle of ``fence_done`` on, no port ever receives a
+translation covered by the fence that was made from a PTE read before the fence was
+transferred. This holds for requests transferred before the fence as well, because those are
+translated again (see Responses). Faults are translations in this sense.
 
 ``fence_ready`` is low while the Q-Channel has closed the ports. It is also low while some
 request of any port has been sent back by two acceptances (cycles in which one or both harts'
@@ -436,8 +438,8 @@ global fence accepted in cycle ``a`` while the  The global fence pre-empts that 
 other hart's fence runs (any form, an           ``fence_done`` comes in the same cycle as the
 ASID-only scan for example)                     global fence's, unless it comes by cycle
                                                 ``a`` + 1 (it had already finished).
-request sent back by a fence                    It may be answered before that fence's
-                                                ``fence_done``, but only from a cached
+request sent back by a fence, or transferred    It may be answered before that fence's
+while it runs                                   ``fence_done``, but only from a cached
                                                 translation the fence does not cover. A
                                                 request that needs a walk is answered after
                                                 ``fence_done``, because no walk starts while
