@@ -170,8 +170,8 @@ The fence completes once the shared TLB reports its invalidation finished and no
 is outstanding. Nothing waits for response ready. Each queue entry counts the acceptance
 cycles that sent it back, one per cycle even when both harts' fences are accepted in it. A
 fence is held while an entry with a count of two is still pending, so no request is sent back
-by more than two acceptances. A request transferred while a fence runs also waits for that
-fence to complete, which the response bound of the interface allows for.
+by more than two acceptances. A request that is transferred while a fence runs and needs a
+walk waits for that fence to complete, which the response bound of the interface allows for.
 
 The protocol between fences, walks, installs and responses is model-checked. The models and
 their findings are described in Ordering and replay, under Model checking.
