@@ -79,12 +79,12 @@ Fence port timing
 -----------------
 
 ``fence_ready`` is a flop. It is high in a cycle when, in the cycle before,
-the ports were not closed, ``fence_hold`` was low, no fence was accepted and
-that hart had no fence running after that edge. A fence is accepted when
-``fence_valid`` and ``fence_ready`` are both high, and ``inval.accept`` carries
-it in that cycle. Because ready is computed a cycle ahead, a fence can still
-be accepted in the first cycle that ``closed`` is high. The Q-Channel tests
-quiescence one cycle later, so that fence is seen.
+the ports were not closed, ``fence_hold`` was low, no fence was accepted on
+either hart and that hart had no fence running after that edge. A fence is
+accepted when ``fence_valid`` and ``fence_ready`` are both high, and
+``inval.accept`` carries it in that cycle. Because ready is computed a cycle
+ahead, a fence can still be accepted in the first cycle that ``closed`` is
+high. The Q-Channel tests quiescence one cycle later, so that fence is seen.
 
 The hart's ``fence_done`` pulses in the cycle after the fence completes, and
 ``fence_ready`` can be high in that same cycle. With no walk in flight and
