@@ -41,6 +41,7 @@ module bg_miss_tracker
   logic          [       NUM_PORTS-1:0]                  pend_sum;
   logic          [       NUM_PORTS-1:0]                  pend_mxr;
   satp_t                                                 pend_satp      [  NUM_PORTS];
+  logic          [       NUM_PORTS-1:0]                  pend_satp_left;
 
   logic          [       NUM_PORTS-1:0]                  fill_valid;
   logic          [       NUM_PORTS-1:0][PADDR_WIDTH-1:0] fill_paddr;
@@ -87,6 +88,7 @@ module bg_miss_tracker
   logic          [     NUM_WALKERS-1:0]                  walk_active_q;
   logic          [     NUM_WALKERS-1:0][  VPN_WIDTH-1:0] walk_vpn_q;
   satp_t                                                 walk_satp_q    [NUM_WALKERS];
+  logic          [     NUM_WALKERS-1:0]                  walk_root_q;  // no walk-cache start
 
   // SLOT DECISIONS
   logic          [       NUM_PORTS-1:0]                  slot_lookup;
@@ -141,6 +143,7 @@ module bg_miss_tracker
     assign pend_sum[port]          = slot[port].pend_sum;
     assign pend_mxr[port]          = slot[port].pend_mxr;
     assign pend_satp[port]         = slot[port].pend_satp;
+    assign pend_satp_left[port]    = slot[port].pend_satp_left;
 
     assign slot[port].fill_valid   = fill_valid[port];
     assign slot[port].fill_paddr   = fill_paddr[port];
@@ -214,20 +217,21 @@ module bg_miss_tracker
     assign slot_attached[port] = slot_state_q[port] == SLOT_WALK;
     assign epoch_current[port] = slot_epoch_q[port] == current_epoch;
 
-    // Shared entries only describe the live satp of a hart. A request still held under an older
-    // satp of the same ASID therefore ignores the hit and walks from its own root.
-    assign satp_live[port] = satp[HART] == slot_satp_q[port];
+    // Shared entries only describe the live satp of a hart. A request whose hart has run another
+    // satp since the transfer may meet entries of another table under the same ASID, even once
+    // the hart is back, so it ignores the hit and shares only walks from the root.
+    assign satp_live[port] = !pend_satp_left[port] && (satp[HART] == slot_satp_q[port]);
 
     assign lookup_answer[port] = slot_lookup[port] && rsp_valid &&
         (rsp_port == PORT_INDEX_WIDTH'(port)) && epoch_current[port];
     assign lookup_hit[port] = lookup_answer[port] && rsp_hit && satp_live[port];
     assign lookup_miss[port] = lookup_answer[port] && !(rsp_hit && satp_live[port]);
 
-    // Walks with an equal key, compared from registers only
+    // Walks with an equal key
     for (genvar walker = 0; walker < NUM_WALKERS; walker++) begin : g_key
       assign key_equal[port][walker] =
           (walk_vpn_q[walker] == slot_vaddr_q[port][VADDR_WIDTH-1:PAGE_OFFSET_WIDTH]) &&
-          (walk_satp_q[walker] == slot_satp_q[port]);
+          (walk_satp_q[walker] == slot_satp_q[port]) && (walk_root_q[walker] || satp_live[port]);
       assign key_match[port][walker] = key_equal[port][walker] && walk_active_q[walker];
       assign key_result[port][walker] = key_equal[port][walker] && result_ready[walker];
     end
@@ -428,6 +432,7 @@ module bg_miss_tracker
       if (walk_start[walker]) begin
         walk_vpn_q[walker]  <= probe_vpn;
         walk_satp_q[walker] <= probe_satp;
+        walk_root_q[walker] <= !wc_probe.hit;
       end
     end
   end

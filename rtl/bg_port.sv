@@ -51,6 +51,7 @@ module bg_port
   logic     [      QUEUE_DEPTH-1:0]                   entry_valid_q;
   logic     [      QUEUE_DEPTH-1:0]                   entry_done_q;  // valid and translated
   logic     [      QUEUE_DEPTH-1:0]                   entry_passthrough_q;
+  logic     [      QUEUE_DEPTH-1:0]                   entry_satp_left_q;
   logic     [      QUEUE_DEPTH-1:0][REPLAY_WIDTH-1:0] entry_replays_q;
   request_t [      QUEUE_DEPTH-1:0]                   entry_request_q;
   result_t  [      QUEUE_DEPTH-1:0]                   entry_result_q;
@@ -59,6 +60,7 @@ module bg_port
   logic     [      QUEUE_DEPTH-1:0]                   entry_valid_next;
   logic     [      QUEUE_DEPTH-1:0]                   entry_done_next;
   logic     [      QUEUE_DEPTH-1:0]                   entry_passthrough_next;
+  logic     [      QUEUE_DEPTH-1:0]                   entry_satp_left_next;
   logic     [      QUEUE_DEPTH-1:0][REPLAY_WIDTH-1:0] entry_replays_next;
   request_t [      QUEUE_DEPTH-1:0]                   entry_request_next;
   result_t  [      QUEUE_DEPTH-1:0]                   entry_result_next;
@@ -101,21 +103,22 @@ module bg_port
     end
   end
 
-  assign slot.pend_valid  = pend_valid;
-  assign slot.pend_vaddr  = entry_request_q[pend_index].vaddr;
-  assign slot.pend_access = entry_request_q[pend_index].access;
-  assign slot.pend_priv   = entry_request_q[pend_index].priv;
-  assign slot.pend_sum    = entry_request_q[pend_index].sum;
-  assign slot.pend_mxr    = entry_request_q[pend_index].mxr;
-  assign slot.pend_satp   = entry_request_q[pend_index].satp;
+  assign slot.pend_valid     = pend_valid;
+  assign slot.pend_vaddr     = entry_request_q[pend_index].vaddr;
+  assign slot.pend_access    = entry_request_q[pend_index].access;
+  assign slot.pend_priv      = entry_request_q[pend_index].priv;
+  assign slot.pend_sum       = entry_request_q[pend_index].sum;
+  assign slot.pend_mxr       = entry_request_q[pend_index].mxr;
+  assign slot.pend_satp      = entry_request_q[pend_index].satp;
+  assign slot.pend_satp_left = entry_satp_left_q[pend_index];
 
   // A fill that arrives with a fence acceptance belongs to the old epoch, so it is dropped and
   // the entry stays pending.
-  assign fill_write       = slot.fill_valid && pend_valid && !fence_accept;
-  assign refill_offer     = slot.fill_valid && slot.refill_valid && pend_valid;
+  assign fill_write          = slot.fill_valid && pend_valid && !fence_accept;
+  assign refill_offer        = slot.fill_valid && slot.refill_valid && pend_valid;
 
   // MICRO-TLB
-  assign passthrough      = (req_priv == PRIV_M) || !satp_is_sv39(satp);
+  assign passthrough         = (req_priv == PRIV_M) || !satp_is_sv39(satp);
 
   bg_utlb #(
       .ENTRIES(UTLB_ENTRIES)
@@ -165,14 +168,19 @@ module bg_port
     logic        [QUEUE_DEPTH-1:0][REPLAY_WIDTH-1:0] replays_updated;
     result_t     [QUEUE_DEPTH-1:0]                   result_updated;
     logic        [QUEUE_DEPTH-1:0]                   result_written;
+    logic        [QUEUE_DEPTH-1:0]                   satp_left_updated;
     int unsigned                                     push_position;
 
     // Fill and fence in place
     for (int unsigned index = 0; index < QUEUE_DEPTH; index++) begin
-      done_updated[index]    = entry_done_q[index];
+      done_updated[index] = entry_done_q[index];
       replays_updated[index] = entry_replays_q[index];
-      result_updated[index]  = entry_result_q[index];
-      result_written[index]  = 1'b0;
+      result_updated[index] = entry_result_q[index];
+      result_written[index] = 1'b0;
+
+      // A satp that leaves and comes back compares equal again, so the departure is kept.
+      satp_left_updated[index] = entry_satp_left_q[index] ||
+          (entry_valid_q[index] && (satp != entry_request_q[index].satp));
 
       if (fill_write && (pend_index == QUEUE_INDEX_WIDTH'(index))) begin
         done_updated[index]         = 1'b1;
@@ -199,6 +207,7 @@ module bg_port
           entry_valid_next[index]       = entry_valid_q[index+1];
           entry_done_next[index]        = done_updated[index+1];
           entry_passthrough_next[index] = entry_passthrough_q[index+1];
+          entry_satp_left_next[index]   = satp_left_updated[index+1];
           entry_replays_next[index]     = replays_updated[index+1];
           entry_request_next[index]     = entry_request_q[index+1];
           entry_result_next[index]      = result_updated[index+1];
@@ -208,6 +217,7 @@ module bg_port
           entry_valid_next[index]       = 1'b0;
           entry_done_next[index]        = 1'b0;
           entry_passthrough_next[index] = 1'b0;
+          entry_satp_left_next[index]   = 1'b0;
           entry_replays_next[index]     = '0;
           entry_request_next[index]     = entry_request_q[index];
           entry_result_next[index]      = entry_result_q[index];
@@ -218,6 +228,7 @@ module bg_port
         entry_valid_next[index]       = entry_valid_q[index];
         entry_done_next[index]        = done_updated[index];
         entry_passthrough_next[index] = entry_passthrough_q[index];
+        entry_satp_left_next[index]   = satp_left_updated[index];
         entry_replays_next[index]     = replays_updated[index];
         entry_request_next[index]     = entry_request_q[index];
         entry_result_next[index]      = result_updated[index];
@@ -237,6 +248,7 @@ module bg_port
         entry_valid_next[index]       = 1'b1;
         entry_done_next[index]        = incoming_done;
         entry_passthrough_next[index] = passthrough;
+        entry_satp_left_next[index]   = 1'b0;
         entry_replays_next[index]     = incoming_done ? '0 : REPLAY_WIDTH'(fence_accept);
         entry_request_next[index]     = incoming_request;
         entry_result_next[index]      = incoming_result;
@@ -263,12 +275,14 @@ module bg_port
       entry_valid_q       <= '0;
       entry_done_q        <= '0;
       entry_passthrough_q <= '0;
+      entry_satp_left_q   <= '0;
       entry_replays_q     <= '0;
       req_ready_q         <= 1'b0;
     end else begin
       entry_valid_q       <= entry_valid_next;
       entry_done_q        <= entry_done_next;
       entry_passthrough_q <= entry_passthrough_next;
+      entry_satp_left_q   <= entry_satp_left_next;
       entry_replays_q     <= entry_replays_next;
       req_ready_q         <= req_ready_next;
     end

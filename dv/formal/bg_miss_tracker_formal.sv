@@ -24,6 +24,7 @@ module bg_miss_tracker_formal
     input logic  [  NUM_PORTS-1:0]                  pend_sum,
     input logic  [  NUM_PORTS-1:0]                  pend_mxr,
     input satp_t [  NUM_PORTS-1:0]                  pend_satp,
+    input logic  [  NUM_PORTS-1:0]                  pend_satp_left,
     input logic  [  NUM_PORTS-1:0]                  grant,
     input logic                                     lookup_hit,
     input leaf_t                                    lookup_leaf,
@@ -82,6 +83,7 @@ module bg_miss_tracker_formal
     assign slot_bus[port].pend_sum    = pend_sum[port];
     assign slot_bus[port].pend_mxr    = pend_mxr[port];
     assign slot_bus[port].pend_satp   = pend_satp[port];
+    assign slot_bus[port].pend_satp_left = pend_satp_left[port];
     assign fill_valid[port]           = slot_bus[port].fill_valid;
 
     always_comb begin

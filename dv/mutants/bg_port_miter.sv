@@ -138,6 +138,7 @@ module bg_port_miter
     queue_agrees = (u_gold.entry_valid_q == u_gate.entry_valid_q) &&
         (u_gold.entry_done_q == u_gate.entry_done_q) &&
         (u_gold.entry_replays_q == u_gate.entry_replays_q) &&
+        (u_gold.entry_satp_left_q == u_gate.entry_satp_left_q) &&
         (u_gold.entry_request_q == u_gate.entry_request_q) &&
         (u_gold.entry_result_q == u_gate.entry_result_q) &&
         (u_gold.req_ready_q == u_gate.req_ready_q);
@@ -188,6 +189,7 @@ module bg_port_miter
     assert (gold_slot.pend_sum == gate_slot.pend_sum);
     assert (gold_slot.pend_mxr == gate_slot.pend_mxr);
     assert (gold_slot.pend_satp == gate_slot.pend_satp);
+    assert (gold_slot.pend_satp_left == gate_slot.pend_satp_left);
   end
 
 endmodule

@@ -30,6 +30,8 @@ bind bg_miss_tracker bg_miss_tracker_checker #(
     .result_ready  (result_ready),
     .walk_vpn      (walk_vpn_q),
     .walk_satp     (walk_satp_q),
+    .walk_root     (walk_root_q),
+    .satp_live     (satp_live),
     .probe_vpn     (probe_vpn),
     .probe_satp    (probe_satp),
     .fence_accept  (fence_accept),

@@ -33,6 +33,8 @@ module bg_miss_tracker_checker
     input logic  [       NUM_WALKERS-1:0]                         result_ready,
     input logic  [       NUM_WALKERS-1:0][         VPN_WIDTH-1:0] walk_vpn,
     input satp_t                                                  walk_satp     [NUM_WALKERS],
+    input logic  [       NUM_WALKERS-1:0]                         walk_root,
+    input logic  [         NUM_PORTS-1:0]                         satp_live,
     input logic  [         VPN_WIDTH-1:0]                         probe_vpn,
     input satp_t                                                  probe_satp,
     input logic  [         NUM_HARTS-1:0]                         fence_accept,
@@ -75,11 +77,14 @@ module bg_miss_tracker_checker
   end
 
   // NO SECOND WALK FOR ONE KEY
+  // A slot whose hart has left its satp may start from the root beside a walk of its key that
+  // started from the walk cache, and only then.
   always_comb begin
     start_duplicate = 1'b0;
     for (int walker = 0; walker < NUM_WALKERS; walker++) begin
       if ((|walk_start) && (walk_active[walker] || walk_held[walker]) &&
-          (walk_vpn[walker] == probe_vpn) && (walk_satp[walker] == probe_satp)) begin
+          (walk_vpn[walker] == probe_vpn) && (walk_satp[walker] == probe_satp) &&
+          (walk_root[walker] || ((slot_lookup & satp_live) != '0))) begin
         start_duplicate = 1'b1;
       end
     end
