@@ -47,15 +47,18 @@ presented in the first cycle after reset is handled normally. It is accepted as 
 ``req_ready`` (or ``fence_ready``) is high, which is at most five cycles after reset ends when
 ``qreq_n`` is high.
 
-The flow times every port against ``clk`` with the budgets below. Each is the delay outside
-the block, from the launching clock edge to an input or from an output to the capturing flop,
-so the logic around the block must stay within them.
+The flops around the block are assumed to sit on its clock tree, clocked 211 ps after the
+edge at the ``clk`` pin, which is the earliest clock arrival inside the block at the fast
+corner. We call that edge the port clock. Every budget below is timed against it, for inputs
+and outputs alike. Each is the delay outside the block, from the port clock edge that launches
+an input, or from an output to the port clock edge that captures it, so the logic around the
+block must stay within them. The setup uncertainty is 100 ps and the hold uncertainty 20 ps.
 
 ==================== ====================================== ===============================
 Budget               Ports                                  Value
 ==================== ====================================== ===============================
 maximum input delay  every input but ``clk`` and ``qreq_n`` 900 ps (0.3 of the period)
-minimum input delay  every input but ``clk`` and ``qreq_n`` 250 ps
+minimum input delay  every input but ``clk`` and ``qreq_n`` 40 ps (a flop's clock-to-output)
 maximum output delay every output                           900 ps (0.3 of the period)
 minimum output delay every output                           50 ps
 input delay          ``qreq_n``                             false path, asynchronous (through
@@ -215,8 +218,9 @@ address spaces, and two harts that run under one satp share every translation ei
 walks. A global translation read by both harts' walks is identical whatever ASID each hart runs
 under. A walk caches nothing further for a hart once that hart has changed satp, although it
 still answers that hart's requests. A request whose hart has changed satp since the transfer
-uses no cached translation. It is translated by a walk under the satp captured with it, its own
-or one it shares (see Misses).
+uses no cached translation, even after the hart has written the captured satp back. It is
+translated by a walk from the root of the satp captured with it, its own or one it shares (see
+Misses).
 
 A satp write on one hart takes effect for that hart's requests transferred from the next
 cycle on. It is not acknowledged and it orders nothing else. Software issues SFENCE.VMA after
@@ -233,8 +237,11 @@ if its lookup misses in the cycle of the walk's last R beat or at any time after
 walk's leaf is written into the shared TLB. The leaf is written at most 12 cycles after that
 R beat, unless a fence is accepted first, which drops it. So no walk of a page under a satp
 starts while a walk of that page under that satp is in flight, or has ended with a leaf that is
-cached for some hart and not yet written. A walk that ended in a fault, or that caches its leaf
-for no hart, leaves nothing, and the next miss on its key walks again.
+cached for some hart and not yet written. The one exception is a request whose hart has changed
+satp since its transfer. It joins or takes the result only of a walk that started from the
+root, so its own walk may run beside a walk of its key that started from a walk-cache entry. A
+walk that ended in a fault, or that caches its leaf for no hart, leaves nothing, and the next
+miss on its key walks again.
 
 Each request looks up the shared TLB at most twice between two fence acceptances, where an
 acceptance is a cycle in which one or both harts' fences are accepted. A lookup granted in the

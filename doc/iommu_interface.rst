@@ -129,12 +129,12 @@ the device's, and MXR is 0. The walk, the PTE checks (Svnapot, Svade, reserved e
 the permission check are those of the TLB block. A page fault or an access fault (an AXI error
 on a PTE read) makes the transaction an error transaction.
 
-=================================== =============== ============== ================
+=================================== =============== =============== ================
 Fault                               AR, ARPROT[2]=1 AR, ARPROT[2]=0 AW
-=================================== =============== ============== ================
-access fault (PTE read error)       1               5              7
-page fault                          12              13             15
-=================================== =============== ============== ================
+=================================== =============== =============== ================
+access fault (PTE read error)       1               5               7
+page fault                          12              13              15
+=================================== =============== =============== ================
 
 PSCIDs are local to a device, as ASIDs are local to a hart in the TLB block. A translation is
 cached for the devices whose context equals the context of the walk that read it, so the
@@ -362,7 +362,8 @@ requires. One transaction can still be accepted in the first cycle in which the 
 Timing budgets
 --------------
 
-Every port but ``clk`` and ``qreq_n`` is timed against ``clk`` with the TLB block's budgets:
-a maximum input and output delay of 900 ps (0.3 of the period), a minimum input delay of
-250 ps and a minimum output delay of 50 ps. ``qreq_n`` is asynchronous and passes through the
+Every port but ``clk`` and ``qreq_n`` is timed with the TLB block's budgets (Bluegrass-TLB
+interface, Clock and reset), against its port clock, the ``clk`` edge delayed by 211 ps: a
+maximum input and output delay of 900 ps (0.3 of the period), a minimum input delay of 40 ps
+and a minimum output delay of 50 ps. ``qreq_n`` is asynchronous and passes through the
 ``bg_sync`` synchronizer.

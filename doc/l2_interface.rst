@@ -61,9 +61,10 @@ ends is handled normally. It is taken once its ready is high, which is at most
 ``SETS`` / tag macros + 16 cycles after the end of reset (272 cycles in the build, 32 in the
 stress configuration) when ``qreq_n`` is high.
 
-Every port but ``clk`` and ``qreq_n`` is timed against ``clk`` with the budgets of the TLB
-block (Bluegrass-TLB interface, Clock and reset): a maximum input and output delay of 900 ps,
-a minimum input delay of 250 ps and a minimum output delay of 50 ps. ``qreq_n`` is asynchronous and passes through ``bg_sync``.
+Every port but ``clk`` and ``qreq_n`` is timed with the budgets of the TLB block
+(Bluegrass-TLB interface, Clock and reset), against its port clock, the ``clk`` edge delayed by
+211 ps: a maximum input and output delay of 900 ps, a minimum input delay of 40 ps and a
+minimum output delay of 50 ps. ``qreq_n`` is asynchronous and passes through ``bg_sync``.
 
 Ports
 -----
