@@ -102,12 +102,15 @@ Miss tracker and walkers
 
 A slot first asks for a shared-TLB lookup. A shared-TLB entry only describes the live satp
 of the harts in its mask, so a slot whose hart has changed satp since the request was
-transferred treats a hit as a miss and makes no walk-cache probe. Its walk starts from the
-captured root, and it can still join or take a walk with an equal key. On a miss the slot
-compares its key (VPN, satp MODE,
-ASID and root PPN) with the record of each walker, from registers only. A record stays valid
-from the walk's start until the walk's leaf has been written into the shared TLB, or until a
-fence is accepted.
+transferred treats a hit as a miss and makes no walk-cache probe. Each port queue entry keeps a
+bit that is set in any cycle in which the hart's satp differs from the captured one, because a
+hart that writes the captured satp back compares equal again while the shared TLB and the walk
+cache may hold another table's entries under that ASID. Such a slot's walk starts from the
+captured root, and it joins or takes only a walk with an equal key that also started from the
+root. Each walker's record keeps that flag. On a miss the slot compares its key (VPN, satp
+MODE, ASID and root PPN) with the record of each walker, from registers and the hart's live
+satp. A record stays valid from the walk's start until the walk's leaf has been written into
+the shared TLB, or until a fence is accepted.
 
 - A walk with an equal key that is still in flight is joined.
 - A walk with an equal key that ends in this cycle (its last R beat arrives), or whose leaf
