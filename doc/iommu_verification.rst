@@ -228,6 +228,11 @@ settings in ``dv/tests/cases/iommu_control.json``.
    * - ``OrderingCounterexampleTest``
      - the five counterexamples of the channel model (see IOMMU channel ordering) as directed
        cases
+   * - ``ContextReturnTest``
+     - on each device, a read accepted under context A held in the core behind a full output
+       queue while the device switches to B (its PSCID over another root), writes the page
+       under B and returns to A with no command, then sent back by an address command on
+       another page. It must still issue to A's frame.
    * - ``QChannelTest``
      - requests with a read open, a W beat owed, a walk in flight and a command running
        (deny), and idle (accept), wake with fresh PTE reads, registers and records kept

@@ -12,7 +12,7 @@ from bg_iommu_model import model as iommu
 from bg_iommu_model.tables import USER_RW
 from bg_iommu_tb import IommuEnv, metric
 from bg_model import sv39
-from dma_tests import CAMERA, DISPLAY, FRAME, DeviceSetup, issue
+from dma_tests import CAMERA, DEVICE_LABELS, DISPLAY, FRAME, DeviceSetup, issue
 
 CASES = json.loads((Path(__file__).resolve().parents[1] / "tests" / "cases" /
                     "iommu_control.json").read_text())
@@ -848,3 +848,141 @@ class OrderingCounterexampleTest(ControlTest):
 
         await env.wait_idle(limit)
         await self.check_fault_queue_empty("ordering")
+
+
+# CONTEXT LEFT AND RESTORED UNDER A HELD TRANSLATION
+@pyuvm.test(timeout_time=TIMEOUT_MS * 2, timeout_unit="ms")
+class ContextReturnTest(ControlTest):
+    """On each device, a read accepted under context A waits in the core behind a full output
+    queue while the device runs under context B (its own PSCID over another root), writes the
+    read's page under B and returns to A with no command. A command on another page then
+    sends the read back, and it must still go to A's frame."""
+
+    async def wait_walk(self, device: int, after: int, reads: int) -> List[int]:
+        """Cycles of the first `reads` PTE R beats of the device's walker after `after`."""
+        for _ in range(self.settings["limit"]):
+            beats = [cycle for cycle, rid in self.watch.pte_beats
+                     if rid == device and cycle > after]
+            if len(beats) >= reads:
+                return beats[:reads]
+            await self.env.wait_cycles(1)
+        self.error(f"{DEVICE_LABELS[device]}: walk of the held read not seen")
+        return []
+
+    async def write_context(self, device: int, context: int, high_only: bool = False) -> int:
+        """Write a context and return the cycle in which it takes effect."""
+        env = self.env
+        if not high_only:
+            await env.write_register(iommu.device_register(device, iommu.DEV_CTX_LO),
+                                     context & 0xFFFF_FFFF)
+        await env.write_register(iommu.device_register(device, iommu.DEV_CTX_HI), context >> 32)
+        return max(access.done for access in self.watch.accesses
+                   if access.write and
+                   access.address == iommu.device_register(device, iommu.DEV_CTX_HI))
+
+    async def held_case(self, device: int):
+        settings = self.settings
+        env = self.env
+        tables = env.tables
+        limit = settings["limit"]
+        label = DEVICE_LABELS[device]
+        pscid = self.pscids[device]
+        ram = env.rams[device]
+
+        # Page V under A and under B, one PSCID over two roots
+        context_a = self.contexts[device]
+        other_root = settings["other_roots"][device]
+        tables.context(other_root)
+        context_b = sv39.satp_value(sv39.SATP_MODE_SV39, pscid, tables.roots[other_root] >> 12)
+        page = self.layout.region()
+        frame_a = self.layout.frames(1)
+        frame_b = self.layout.frames(1)
+        before = set(tables.words)
+        tables.map(pscid, page, frame_a)
+        tables.map(other_root, page, frame_b)
+        for address, value in tables.words.items():
+            if address not in before:
+                env.write_pte(address, value)
+        held_vaddr = page + settings["held_offset"]
+        write_vaddr = page + settings["write_offset"]
+        metric(f"context_return_{label}_frames", f"{frame_a:#x},{frame_b:#x}")
+
+        # B goes to the shadow now, so one word write switches the device later
+        await env.write_register(iommu.device_register(device, iommu.DEV_CTX_LO),
+                                 context_b & 0xFFFF_FFFF)
+
+        # Reads of another page fill the output queue behind a held AxREADY
+        filler_page = self.regions[device][0]
+        ram.hold_address(False, True)
+        fillers = [issue(env, device, False, filler_page + 8 * index)
+                   for index in range(settings["fillers"])]
+        await env.wait_for(fillers[0], limit, presented=True)
+        await env.wait_cycles(settings["queue_fill_cycles"])
+
+        # The held read is accepted under A and misses
+        held = issue(env, device, False, held_vaddr)
+        for _ in range(limit):
+            if held.txn is not None:
+                break
+            await env.wait_cycles(1)
+        if held.txn is None:
+            self.error(f"{label}: read of {held_vaddr:#x} never accepted")
+            return
+        accepted = held.txn.accept
+
+        # B takes effect before the walk's first PTE beat, so the walk caches nothing
+        switched = await self.write_context(device, context_b, high_only=True)
+        beats = await self.wait_walk(device, accepted, 3)
+        if beats and beats[0] <= switched:
+            self.error(f"{label}: stimulus: first PTE beat of the held read's walk in cycle "
+                       f"{beats[0]}, before context B took effect in cycle {switched}")
+        await env.wait_cycles(settings["queue_fill_cycles"])
+        if held.txn.presented is not None:
+            self.error(f"{label}: stimulus: the held read was presented in cycle "
+                       f"{held.txn.presented} while AxREADY was low")
+
+        # DMA under B caches B's translation of the page for this device
+        write = issue(env, device, True, write_vaddr)
+        write_txn = await env.wait_for(write, limit)
+        if write_txn is not None and write_txn.downstream_addr is not None:
+            metric(f"context_return_{label}_write_under_b", hex(write_txn.downstream_addr))
+
+        # Back to A with no command, then a command on another page
+        restored = await self.write_context(device, context_a)
+        run = await self.start_command("vaddr", vaddr=self.layout.region())
+        await env.wait_cycles(settings["hold_cycles"])
+        ram.hold_address(False, False)
+        await self.finish_command(run, limit)
+        for burst in fillers:
+            await env.wait_for(burst, limit)
+        txn = await env.wait_for(held, limit)
+        if txn is None:
+            return
+
+        # Expected address from the model, under the context at acceptance
+        allowed = [outcome.value for outcome, _ in
+                   env.model.outcomes(txn, txn.presented or env.cycle) if not outcome.error]
+        seen = txn.downstream_addr
+        metric(f"context_return_{label}_held_read", "none" if seen is None else hex(seen))
+        metric(f"context_return_{label}_allowed", ",".join(hex(value) for value in allowed))
+        if seen is None or seen not in allowed:
+            seen_text = "never issued" if seen is None else f"issued to {seen:#x}"
+            frame = "" if seen is None or seen >> 12 != frame_b >> 12 else \
+                " (context B's frame)"
+            self.error(f"{label}: read of {held_vaddr:#x} accepted in cycle {accepted} under "
+                       f"context A, B from cycle {switched}, A again from cycle {restored}, "
+                       f"{run.form} command written in cycle {run.written}: {seen_text}"
+                       f"{frame}, the model allows {[hex(value) for value in allowed]}")
+
+        # Clear the PSCID's cached B translation before the next case
+        run = await self.start_command("global")
+        await self.finish_command(run, limit)
+
+    async def body(self):
+        settings = self.settings
+        env = self.env
+        await self.setup_control(settings["seed"], 1, tuple(settings["pte_latency"]))
+        for device in (DISPLAY, CAMERA):
+            await self.held_case(device)
+        await env.wait_idle(settings["limit"])
+        await self.check_fault_queue_empty("context return")

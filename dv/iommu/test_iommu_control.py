@@ -13,6 +13,7 @@ COMMAND_TESTS = [
     "CommandBusyTest",
     "RemapTest",
     "OrderingCounterexampleTest",
+    "ContextReturnTest",
 ]
 
 
