@@ -18,11 +18,15 @@ then wrote satp after the cycle's inputs were driven. A request that a fence sen
 before that fence's ``fence_done`` must get a translation or a permission fault that the fence
 does not cover, made from a leaf read no later than the fence's transfer. A stale non-global
 leaf is legal for a hart only when that hart ran the walk's satp as the leaf was read, or a walk
-of its own under that satp read it. The scoreboard also judges every pair of a global fence and
-the other hart's fence running in the global fence's transfer cycle (any form, also when both
-are transferred in one cycle). The running fence must be done by one cycle after that transfer
-or in the global fence's done cycle, and a pre-empted fence still running at a reset or at the
-end of a test is an error.
+of its own under that satp read it. A test may reuse an ASID for another root without a fence
+(``SatpReturnTest`` does). A request of that ASID may then also get a translation under any root
+its hart ran with the ASID since the last global or ASID fence of it, but only while the hart
+has kept the request's satp from the transfer to the response, because a request whose hart
+has changed satp since the transfer uses no cached translation. The scoreboard also judges
+every pair of a global fence and the other hart's fence running in the global fence's transfer
+cycle (any form, also when both are transferred in one cycle). The running fence must be done
+by one cycle after that transfer or in the global fence's done cycle, and a pre-empted fence
+still running at a reset or at the end of a test is an error.
 
 Spike and QEMU's riscv64 system emulator cross-check the model. The project's own S-mode and
 U-mode programs run on each of them over page tables from the same generator, and every
@@ -108,7 +112,11 @@ Top-level tests
      - ``SatpChangeTest``, ``LastBeatJoinTest``, ``SatpRaceTest``, ``StaleSatpReplayTest``,
        ``SharedAsidRootsTest``, ``RootChangeFenceTest``, ``SatpSameCycleTest`` (both ports of
        a hart transferred one cycle before, in or after the first cycle of a new satp, between
-       two Sv39 roots and to and from Bare, written by a cycle hook or by the test coroutine)
+       two Sv39 roots and to and from Bare, written by a cycle hook or by the test coroutine),
+       ``SatpReturnTest`` (a held response of hart 1 under root A, withdrawn by a fence of
+       hart 0 that covers nothing after hart 1 moved to root B of the same ASID and wrote
+       root A back without a fence, alone or beside a read of the same page that walks from
+       root B's cached pointers 0 to 6 cycles after that fence)
    * - fences
      - ``FenceFormsTest``, ``FenceRandomTest``, ``FenceDirectedTest``, ``FenceDuringReadTest``,
        ``AsidFenceSparesGlobalTest``, ``FenceBackpressureTest``, ``WithdrawnResponseTest``,
@@ -235,6 +243,12 @@ reads the lookup handshake inside ``bg_tlb_top`` (``lookup_bus.req_grant``,
   or the block was reset in between. When the request may miss the written leaf, because its
   hart was under another satp at the leaf's R beat or has changed satp since the transfer, the
   window ends at the first shared-TLB write after that beat.
+- A request whose hart has changed satp since its transfer joins only a walk that started at
+  the root. Its own walk from the root therefore does not fail against a walk of its key
+  that started from a walk-cache entry, whether that walk is in flight or its leaf waits.
+- A test that reuses an ASID for another root without a fence also lets a walk of a request
+  start in a table of any root that its hart ran with that ASID, as long as the hart has kept
+  the request's satp since the transfer.
 - A walk that fits several keys (two 4 KiB pages of one gigapage, two ASIDs on one root) is
   never taken as the earlier walk, and it fails only when every one of its keys conflicts. A
   read that follows the pointer of a walk made stale by a fence opens a walk that is not

@@ -329,6 +329,13 @@ class MissCounters:
     the earlier walk of a conflict, and a walk with several keys fails only when every one of
     its keys conflicts.
 
+    A request whose hart has changed satp since its transfer joins only a walk that started
+    from the root, so its own walk from the root may start beside a walk of its key that
+    started from a walk-cache entry, and neither counts against the other. When the test
+    lets a hart reuse an ASID without a fence, a walk of a request may also start from a
+    table of another root its hart ran with that ASID, as long as the hart has kept the
+    request's satp, because the walk cache can still hold that root's pointers.
+
     Lookups are counted per request in three ways: since the last fence acceptance, since the
     translation began, and in all. A translation begins at the transfer and again when a
     presented response is withdrawn. A request behind a presented head is hidden from the
@@ -355,6 +362,7 @@ class MissCounters:
         self.ready_low: List[List[int]] = [[] for _ in range(NUM_PORTS)]
         self.withdrawals = 0
         self.hidden_restarts = 0
+        self.beside_walks = 0
 
     # SAMPLING
     def sample(self, env, seen, cycle):
@@ -524,9 +532,23 @@ class MissCounters:
         self.walks.append(walk)
 
     # ATTRIBUTION
-    def tables(self, satp, vaddr, level, cycle):
+    def roots(self, request, cycle):
+        """Root tables a walk of the request may descend from."""
+        found = {sv39.satp_ppn(request.satp) << 12}
+        hart = request.port // 2
+        if not self.env.scoreboard.unfenced_reuse or \
+                not self.satp_held(hart, request.satp, request.accept, cycle):
+            return found
+        cycles, values = self.satp_log[hart]
+        for start, value in zip(cycles, values):
+            if start <= cycle and sv39.satp_mode(value) == sv39.SATP_MODE_SV39 and \
+                    sv39.satp_asid(value) == sv39.satp_asid(request.satp):
+                found.add(sv39.satp_ppn(value) << 12)
+        return found
+
+    def tables(self, roots, vaddr, level, cycle):
         """Every table a walk of vaddr may read at a level, from PTE values since reset."""
-        found = {sv39.satp_ppn(satp) << 12}
+        found = set(roots)
         for above in range(sv39.LEVELS - 1, level, -1):
             below = set()
             for table in found:
@@ -545,7 +567,8 @@ class MissCounters:
             if any(read.address & 0xFFF != sv39.vpn_part(request.vaddr, level - index) * 8
                    for index, read in enumerate(reads)):
                 continue
-            if reads[0].address & ~0xFFF not in self.tables(request.satp, request.vaddr, level,
+            roots = self.roots(request, walk.shown)
+            if reads[0].address & ~0xFFF not in self.tables(roots, request.vaddr, level,
                                                             walk.shown):
                 continue
             last = reads[-1]
@@ -595,9 +618,25 @@ class MissCounters:
                 return True
         return False
 
+    @staticmethod
+    def from_root(walk, key) -> bool:
+        return walk.reads[0].address & ~0xFFF == sv39.satp_ppn(key[1]) << 12
+
+    def beside(self, later, earlier, key) -> bool:
+        """The later walk is a root walk of a request whose hart has changed satp since
+        its transfer, and the earlier one started from a walk-cache entry."""
+        if not self.from_root(later, key) or self.from_root(earlier, key):
+            return False
+        return any(candidate == key and
+                   not self.satp_held(request.port // 2, key[1], request.accept, later.start)
+                   for candidate, request in later.candidates)
+
     def conflict(self, later, key, earlier_walks) -> Optional[str]:
         for earlier in earlier_walks:
             if earlier.shown >= later.shown or self.crossed(earlier.start, later.start):
+                continue
+            if self.beside(later, earlier, key):
+                self.beside_walks += 1
                 continue
             where = (f"walk of VPN {key[0]:#x} satp {key[1]:#x} on ARID {later.arid} from "
                      f"cycle {later.shown}, while the walk on ARID {earlier.arid} from cycle "
@@ -650,6 +689,7 @@ class MissCounters:
         metric("miss_walks_stale_tail", sum(1 for walk in self.walks if walk.tail))
         metric("miss_walks_unattributed", len(unattributed))
         metric("miss_walks_repeated", repeated)
+        metric("miss_walks_beside_walk_cache", self.beside_walks)
         held = [request for request in self.requests if self.ready_held(request)]
         for request in held:
             if len(request.lookup_cycles) > LOOKUPS_IN_ALL:

@@ -1,3 +1,4 @@
+import os
 from collections import Counter
 from itertools import product
 
@@ -5,7 +6,7 @@ import pyuvm
 from cocotb.triggers import RisingEdge
 
 from bg_model import sv39
-from bg_model.sv39 import FAULT_NONE, PAGE_1G
+from bg_model.sv39 import ACCESS_READ, FAULT_NONE, PAGE_1G
 from bg_top_tb import metric
 from fence_tests import (FORMS, GIGA_BASE, NUM_HARTS, FenceBase, Tables, asid_of, giga_vaddr,
                          hart_ports, mega_vaddr, small_vaddr, standard_setup)
@@ -434,3 +435,193 @@ class SatpSameCycleTest(FenceBase):
         if env.satp_late:
             sb.error(f"testbench: satp written after the inputs were driven in "
                      f"{len(env.satp_late)} cycles, first {env.satp_late[:4]}")
+
+
+# SATP ROUND TRIP
+ROUND_ASID = 7
+ROUND_PAGE = 0x12345000
+NEXT_PAGE = 0x12346000               # same 2 MiB region as ROUND_PAGE
+ROUND_FRAMES = {"a": {ROUND_PAGE: 0x111, NEXT_PAGE: 0x112},
+                "b": {ROUND_PAGE: 0x222, NEXT_PAGE: 0x223}}
+FAR_VADDR = 0x7000000000
+FAR_ASID = 99
+FETCH_PORT_1 = 2
+DATA_PORT_1 = 3
+
+
+@pyuvm.test(timeout_time=TIMEOUT_MS * 4, timeout_unit="ms")
+class SatpReturnTest(FenceBase):
+    """A held response withdrawn after its hart left its satp and wrote it back.
+
+    Port 2 holds a translation of V made under root A. Hart 1 moves to root B of the same
+    ASID with a global fence, port 3 caches root B's translation of V (or the pointers of
+    its 2 MiB region), and hart 1 writes root A back without a fence. A fence from hart 0
+    that covers nothing then withdraws port 2's response, which must again come from root A.
+    In the second group port 3 also reads V under root A after the fence, so a walk from
+    root B's cached pointers runs next to port 2's replay.
+    """
+
+    HELD_FORMS = ("vaddr_asid", "asid", "global")
+    SHARED_FORMS = ("vaddr_asid", "asid")
+    OFFSETS = range(7)                   # port 3's request after the fence
+    SETTLE = 100                         # cycles before port 3's request under root B
+    RETURN_DELAY = 20                    # root A written back after port 3's response
+    FENCE_DELAY = 2                      # hart 0 fence after the write
+    RELEASE = 100                        # port 2 ready after the fence
+
+    def frame(self, root, vaddr):
+        return ROUND_FRAMES[root][vaddr] << 12
+
+    async def body(self):
+        env = self.env
+        sb = env.scoreboard
+        sb.unfenced_reuse = True
+        if os.environ.get("BG_PORTS_ONLY", "0") != "1":
+            env.count_misses()
+
+        # TWO ROOTS OF ONE ASID
+        self.tables = Tables()
+        self.roots = {}
+        for root in ("a", "b"):
+            self.roots[root] = self.tables.space(ROUND_ASID)
+            for vaddr, ppn in ROUND_FRAMES[root].items():
+                self.tables.map(self.roots[root], vaddr, ppn)
+        await self.begin(self.tables.words, [SATP_BARE, self.roots["a"]])
+
+        self.counts = Counter()
+        for form in self.HELD_FORMS:
+            await self.round_trip(form, None)
+        for form, offset in product(self.SHARED_FORMS, self.OFFSETS):
+            await self.round_trip(form, offset)
+
+        for name, value in sorted(self.counts.items()):
+            metric(f"satp_return.{name}", value)
+        if not self.counts["withdrawn"]:
+            sb.error("no fence withdrew port 2's held response, so no replay was exercised")
+        # With one walker port 2's older replay keeps the walker, so port 3 can only join it.
+        if self.build.num_walkers > 1 and not self.counts["shared.walk_cache_walks"]:
+            sb.error("port 3 never walked V from root B's cached pointers next to port 2's "
+                     "replay, so the shared walk was never exercised")
+
+    async def round_trip(self, form, offset):
+        env = self.env
+        label = f"{form} fence from hart 0" + ("" if offset is None else
+                                              f", port 3 reads V {offset} cycles after it")
+        await self.restart([SATP_BARE, self.roots["a"]])
+
+        # Port 2 holds V from root A
+        shown = []
+        release = {"cycle": None}
+
+        def watch(bench, seen, cycle):
+            if seen["rsp_valid"][FETCH_PORT_1]:
+                shown.append((cycle, seen["rsp_paddr"][FETCH_PORT_1]))
+
+        env.monitors.append(watch)
+        env.ports[FETCH_PORT_1].ready_override = lambda cycle: \
+            release["cycle"] is not None and cycle >= release["cycle"]
+        held = self.send(FETCH_PORT_1, ROUND_PAGE, access=ACCESS_READ)
+        try:
+            await self.check_round_trip(label, form, offset, held, shown, release)
+        finally:
+            env.monitors.remove(watch)
+        await self.drain(500)
+
+    async def check_round_trip(self, label, form, offset, held, shown, release):
+        env = self.env
+        group = "held" if offset is None else "shared"
+        sb = env.scoreboard
+        root_a = self.roots["a"]
+        root_b = self.roots["b"]
+        if not await self.wait_until(lambda: self.record(held) is not None and
+                                     self.record(held).first_valid is not None, 400,
+                                     f"{label}: port 2's first response"):
+            return
+        if shown[-1][1] != self.frame("a", ROUND_PAGE):
+            sb.error(f"{label}: port 2 first showed {shown[-1][1]:#x}, expected "
+                     f"{self.frame('a', ROUND_PAGE):#x}")
+
+        # Hart 1 moves to root B
+        switch = env.cycle + 2
+        self.at_cycle(switch, lambda bench, now: bench.satp.__setitem__(1, root_b))
+        moved = await self.fence(1, "global", at=switch + 1)
+        if moved is None:
+            return
+        self.check_fence(moved, label)
+        again = self.frame("a", ROUND_PAGE)
+        if not await self.wait_until(lambda: any(cycle > moved.accept and paddr == again
+                                                 for cycle, paddr in shown), 500,
+                                     f"{label}: port 2 showing {again:#x} after the global "
+                                     f"fence"):
+            return
+
+        # Port 3 caches root B
+        await env.wait_cycles(self.SETTLE)
+        cached = NEXT_PAGE if group == "shared" else ROUND_PAGE
+        record_b = (await self.settle([(DATA_PORT_1, cached)]))[0]
+        if record_b is None or not hasattr(record_b, "delivered"):
+            return
+        if (record_b.satp, record_b.paddr, record_b.fault) != \
+                (root_b, self.frame("b", cached), FAULT_NONE):
+            sb.error(f"{label}: port 3 read {cached:#x} under satp {record_b.satp:#x} and got "
+                     f"{record_b.paddr:#x} fault {record_b.fault}, expected "
+                     f"{self.frame('b', cached):#x} from root B")
+
+        # Root A back, then a fence that covers nothing of ASID 7
+        back = env.cycle + self.RETURN_DELAY
+        self.at_cycle(back, lambda bench, now: bench.satp.__setitem__(1, root_a))
+        fence_at = back + self.FENCE_DELAY
+        mark = self.present(0, form, FAR_VADDR, FAR_ASID, at=fence_at)
+        live = None
+        if offset is not None:
+            live = self.send(DATA_PORT_1, ROUND_PAGE, at=fence_at + offset)
+        release["cycle"] = fence_at + self.RELEASE
+        fence = await self.finished(0, mark)
+        if fence is None:
+            return
+        self.check_fence(fence, label)
+        tags = [held] + ([live] if live is not None else [])
+        if not await self.wait_until(lambda: all(self.answered(tag) for tag in tags), 1500,
+                                     f"{label}: responses after the fence"):
+            return
+
+        # Stimulus as intended
+        record = self.record(held)
+        if fence.accept != fence_at:
+            sb.error(f"{label}: hart 0 fence transferred in cycle {fence.accept}, intended "
+                     f"{fence_at}")
+        if record.satp != root_a:
+            sb.error(f"{label}: port 2 request captured satp {record.satp:#x}")
+        withdrawn = any(cycle == fence.accept and paddr == again for cycle, paddr in shown) and \
+            not any(cycle == fence.accept + 1 and paddr == again for cycle, paddr in shown)
+        self.counts["withdrawn"] += withdrawn
+
+        # Port 2 answered from root A
+        expected = sv39.translate(self.now_reader(), record.satp, record.vaddr, record.access,
+                                  record.priv, record.sum, record.mxr)
+        seen = (record.paddr, record.fault)
+        if seen != (expected.paddr, expected.fault):
+            source = "root B" if record.paddr == self.frame("b", ROUND_PAGE) else "neither root"
+            sb.error(f"{label}: port 2 request of {ROUND_PAGE:#x} captured under root A, "
+                     f"{'withdrawn' if withdrawn else 'not withdrawn'} by the fence in cycle "
+                     f"{fence.accept}, handed over {record.paddr:#x} fault {record.fault} in "
+                     f"cycle {record.delivered}, expected {expected.paddr:#x} (seen is from "
+                     f"{source})")
+        else:
+            self.counts[f"{group}.{form}.root_a"] += 1
+
+        # Port 3 next to the replay
+        if live is None:
+            return
+        record_live = self.record(live)
+        if record_live.accept != fence_at + offset or record_live.satp != root_a:
+            sb.error(f"{label}: port 3 read of V transferred in cycle {record_live.accept} "
+                     f"under satp {record_live.satp:#x}, intended {fence_at + offset} under "
+                     f"root A")
+        leaf_b = self.pte_address(root_b, ROUND_PAGE, 0)
+        pointers_b = {self.pte_address(root_b, ROUND_PAGE, level) for level in (2, 1)}
+        after = [address & ~0x7 for cycle, _, address in env.ar_log if cycle >= fence.accept]
+        if leaf_b in after and not pointers_b & set(after):
+            self.counts["shared.walk_cache_walks"] += 1
+        if record_live.paddr == self.frame("b", ROUND_PAGE):
+            self.counts["shared.port3_root_b"] += 1

@@ -11,6 +11,7 @@ SATP_TESTS = [
     "StaleSatpReplayTest",
     "AcceptanceHitTest",
     "SatpSameCycleTest",
+    "SatpReturnTest",
 ]
 
 

@@ -1,6 +1,6 @@
 from bisect import bisect_right
 from collections import deque
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 from typing import Dict, List, Optional, Set
 
 from . import sv39
@@ -147,6 +147,14 @@ class Scoreboard:
     no earlier than LEAF_WRITE_LIMIT + share_slack cycles before the transfer of
     this or an earlier request of h under S, which covers its own walk and a walk
     it joined.
+
+    A test may also let a hart take an ASID back for another root without a fence
+    (unfenced_reuse). Entries cached under the other root then stay usable by that
+    hart's requests under the ASID, as the privileged specification allows, so a
+    request also matches a walk under any root its hart ran with that ASID since the
+    last global or ASID fence of it was accepted. This applies only while the hart kept
+    the request's satp from the transfer to the first showing of the response, because
+    a request whose hart has changed satp since the transfer uses no cached translation.
     """
 
     def __init__(self, history: ImageHistory, num_ports: int = 4, latency_bound: int = 2000,
@@ -173,6 +181,7 @@ class Scoreboard:
         self.replay_checked = 0
         self.preemptions = 0
         self.preempted: List[tuple] = []   # (global fence, running fence, outcome)
+        self.unfenced_reuse = False
 
     # ERRORS
     def error(self, text: str):
@@ -232,6 +241,37 @@ class Scoreboard:
         windows += self.hart_windows.get((hart, request.satp), [])
         return windows
 
+    def satp_held(self, hart: int, satp: int, first: int, last: int) -> bool:
+        """The hart ran satp in every cycle from first to last."""
+        history = self.satp_history.get(hart, [])
+        index = bisect_right([cycle for cycle, _ in history], first)
+        if not index or history[index - 1][1] != satp:
+            return False
+        return all(value == satp for cycle, value in history[index:] if cycle <= last)
+
+    def reused_roots(self, request: Request, first_shown: int, cycle: int) -> List[int]:
+        """Other satp values of the request's ASID whose cached entries the request may
+        use after an unfenced ASID reuse."""
+        hart = request.port // 2
+        if not self.unfenced_reuse or request.priv == sv39.PRIV_M or \
+                sv39.satp_mode(request.satp) != sv39.SATP_MODE_SV39 or \
+                not self.satp_held(hart, request.satp, request.accept, first_shown):
+            return []
+        asid = sv39.satp_asid(request.satp)
+        cleared = max([self.reset_end] + [fence.accept for fence in self.fences
+                                          if not fence.use_vaddr and fence.accept <= cycle and
+                                          (not fence.use_asid or fence.asid == asid)])
+        history = self.satp_history.get(hart, [])
+        found = []
+        for index, (start, value) in enumerate(history):
+            end = history[index + 1][0] - 1 if index + 1 < len(history) else cycle
+            if value == request.satp or end < cleared or start > cycle or \
+                    sv39.satp_mode(value) != sv39.SATP_MODE_SV39 or \
+                    sv39.satp_asid(value) != asid or value in found:
+                continue
+            found.append(value)
+        return found
+
     # REQUESTS
     def request(self, request: Request):
         self.stats.requests += 1
@@ -243,7 +283,9 @@ class Scoreboard:
         if sv39.satp_mode(request.satp) == sv39.SATP_MODE_SV39 and request.priv != sv39.PRIV_M:
             key = (hart, sv39.satp_asid(request.satp))
             root = sv39.satp_ppn(request.satp)
-            if self.asid_roots.setdefault(key, root) != root:
+            if self.unfenced_reuse:
+                self.asid_roots[key] = root
+            elif self.asid_roots.setdefault(key, root) != root:
                 self.error(f"stimulus: hart {hart} reuses ASID {key[1]} for a new root "
                            f"without a fence (cycle {request.accept})")
         self.queues[request.port].append(request)
@@ -378,11 +420,15 @@ class Scoreboard:
         if latency > self.latency_bound:
             self.error(f"port {port}: response after {latency} cycles (bound "
                        f"{self.latency_bound}) for vaddr {request.vaddr:#x}")
+        first_shown = self.shown[port][0] if port in self.shown else cycle
         replays = self.replaying_fences(request, port, cycle)
         shared = self.share_windows(request)
         if replays:
             self.replay_checked += 1
         legal = self.candidates(request, cycle, replays, shared)
+        for satp in self.reused_roots(request, first_shown, cycle):
+            alias = replace(request, satp=satp)
+            legal += self.candidates(alias, cycle, replays, self.share_windows(alias))
         newest = sv39.translate(self.history.reader(cycle), request.satp, request.vaddr,
                                 request.access, request.priv, request.sum, request.mxr)
         if not any(r.matches(paddr, fault) for r in legal):
