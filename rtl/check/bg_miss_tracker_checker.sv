@@ -35,6 +35,9 @@ module bg_miss_tracker_checker
     input satp_t                                                  walk_satp     [NUM_WALKERS],
     input logic  [       NUM_WALKERS-1:0]                         walk_root,
     input logic  [         NUM_PORTS-1:0]                         satp_live,
+    input logic  [         NUM_PORTS-1:0]                         pend_satp_left,
+    input logic  [         NUM_PORTS-1:0]                         lookup_hit,
+    input logic                                                   probe_allowed,
     input logic  [         VPN_WIDTH-1:0]                         probe_vpn,
     input satp_t                                                  probe_satp,
     input logic  [         NUM_HARTS-1:0]                         fence_accept,
@@ -51,6 +54,8 @@ module bg_miss_tracker_checker
   logic [  NUM_PORTS-1:0]      take_unready;
   logic [  NUM_PORTS-1:0]      tied_start_elsewhere;  // started on another hart's walker
   logic [  NUM_PORTS-1:0]      tied_start_busy;  // started while the own walker is busy
+  logic [  NUM_PORTS-1:0]      left_cached;  // left slot served from a cached structure
+  logic                        left_probe;
 
   assign accept_any = |fence_accept;
 
@@ -95,6 +100,17 @@ module bg_miss_tracker_checker
     for (int port = 0; port < NUM_PORTS; port++) begin
       take_unready[port] = take_now[port] && !result_ready[result_walker[port]];
     end
+  end
+
+  // SLOTS WHOSE HART LEFT THE SATP
+  // No shared-TLB hit, no walk-cache probe, and only walks that started from the root.
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      left_cached[port] = (lookup_hit[port] && pend_satp_left[port]) ||
+          (!satp_live[port] && join_now[port] && !walk_root[match_walker[port]]) ||
+          (!satp_live[port] && take_now[port] && !walk_root[result_walker[port]]);
+    end
+    left_probe = probe_allowed && ((slot_lookup & satp_live) == '0);
   end
 
   // ONE RESULT PER LOOKUP
@@ -183,6 +199,8 @@ module bg_miss_tracker_checker
       assert (take_unready == '0);
       assert (tied_start_elsewhere == '0);
       assert (tied_start_busy == '0);
+      assert (left_cached == '0);
+      assert (!left_probe);
       for (int port = 0; port < NUM_PORTS; port++) begin
         assert (!slot_attached[port] || walk_active[slot_walker[port]]);
         assert (!slot_attached[port] || walk_busy[slot_walker[port]]);
@@ -225,6 +243,9 @@ module bg_miss_tracker_checker
 
   a_no_duplicate_walk :
   assert property (@(posedge clk) disable iff (!rst_n || ($time == 0)) !start_duplicate);
+
+  a_left_probe :
+  assert property (@(posedge clk) disable iff (!rst_n || ($time == 0)) !left_probe);
 
   a_walk_record_busy :
   assert property (@(posedge clk) disable iff (!rst_n || ($time == 0)) (walk_active & ~walk_busy) == '0);
@@ -313,6 +334,9 @@ module bg_miss_tracker_checker
 
     a_refill_with_fill :
     assert property (@(posedge clk) disable iff (!rst_n || ($time == 0)) refill_valid[port] |-> fill_valid[port]);
+
+    a_left_uncached :
+    assert property (@(posedge clk) disable iff (!rst_n || ($time == 0)) !left_cached[port]);
   end
 
 `endif
