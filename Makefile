@@ -149,7 +149,9 @@ $(FORMAL_TARGETS): formal-%:
 
 # EQUIVALENCE WITH RELEASE 1.0
 # Outside CI. The release RTL is taken from git, so a clone with history is needed. eqy writes
-# PASS only when every partition is proved, and the time limit covers the whole run.
+# PASS only when every partition is proved, and the time limit covers the whole run. The proof
+# holds up to the TLB RTL of commit f9dc10e. The satp repair after it changes the block's
+# behaviour, so the target fails on later RTL and is kept for that commit's record.
 RELEASE_COMMIT := ca2eadf0d67f6b5e79ddaebc72c9022a6a016844
 EQUIV_JOBS ?= 2
 EQUIV_TIMEOUT ?= 7200
