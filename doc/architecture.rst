@@ -133,7 +133,9 @@ allocation above is unchanged.
 A waiting slot goes back to the lookup only when it is sure to start a walk, join one or take
 a result there, so a request makes at most two lookups between two fence acceptances. The
 same rules mean that no second walk of a key starts while a walk of that key is in flight or
-its leaf waits for its write, which matters most when both harts run one process. When a walk
+its leaf waits for its write, which matters most when both harts run one process. The one
+exception is a slot whose hart has left its satp, which starts from the root beside a walk of
+its key that started from the walk cache. When a walk
 ends, every attached slot gets the leaf with its own permission check, its micro-TLB is
 offered a refill, and the walker holds one shared-TLB install.
 

@@ -216,11 +216,10 @@ cached translation is used only by the harts it was cached for, or by a hart who
 later read an identical translation. The two harts may therefore use one ASID for different
 address spaces, and two harts that run under one satp share every translation either of them
 walks. A global translation read by both harts' walks is identical whatever ASID each hart runs
-under. A walk caches nothing further for a hart once that hart has changed satp, although it
-still answers that hart's requests. A request whose hart has changed satp since the transfer
-uses no cached translation, even after the hart has written the captured satp back. It is
-translated by a walk from the root of the satp captured with it, its own or one it shares (see
-Misses).
+under. Once a request's hart has changed satp since the transfer, the request uses no
+shared-TLB entry, probes no walk-cache entry and joins or takes only a walk that started from
+the root, even after the hart has written the captured satp back. A walk that the request
+joined or started before the change still answers it (see Misses).
 
 A satp write on one hart takes effect for that hart's requests transferred from the next
 cycle on. It is not acknowledged and it orders nothing else. Software issues SFENCE.VMA after
@@ -271,6 +270,7 @@ shared-TLB hit                                  3
 three-level walk, 20-cycle memory, uncontended  at most 70
 same, four ports missing in one cycle           at most 70 for every request that
                                                 finds a free walker or an equal walk
+                                                it may join (see Misses)
 =============================================== ==================================
 
 A request that finds every walker busy with other pages waits for one. With four different
@@ -428,7 +428,9 @@ cycle                                           round-robin over the ports (see 
 two ports miss the same page                    Their order is free. Identical misses under
                                                 equal satp share one walk (see Misses).
 a miss meets the end of a walk of its page      It takes that walk's result, and no second
-                                                walk starts (see Misses).
+                                                walk starts, unless the miss's hart has
+                                                changed satp and the walk started from the
+                                                walk cache (see Misses).
 two harts miss one page under different satp    They never share a walk. Each gets its own
                                                 hart's translation.
 hart changes satp while its miss is in flight   The request is answered under the satp

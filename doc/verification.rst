@@ -381,7 +381,8 @@ The properties fall into four groups:
      - ``bg_miss_tracker``
      - 2 walkers, shared TLB and ports abstract
      - slot attachment, one fill per grant, a started walk carries its slot, no second walk
-       for one key, a result taken only when ready
+       for one key (apart from the root walk of a slot whose hart left its satp), no cached
+       translation for such a slot, a result taken only when ready
      - prove, abc pdr
      - unbounded
      - PASS, 8 s
