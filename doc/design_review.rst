@@ -241,6 +241,55 @@ tests are in ``dv/unit``. The Murphi models are in ``model`` and run by ``make m
      - ``GlobalPreemptTest`` (global fence from two cycles before to two cycles after the
        other fence would be done), ``ArreadyRandomTest``
 
+satp departure repair
+---------------------
+
+The repair that keeps a request whose hart has left its satp off cached translations, even
+after the hart writes that satp back, was reviewed in the same way by a reviewer who read the
+requirements, the plan, the interface note and the microarchitecture note. Rows D2 to D4 were
+fixed in the notes. Row D1 is not repaired and stands in the README's known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - D1
+     - Hart 1 runs root R2 and hart 0 runs root R1, both with ASID a. Hart 1 caches R2's
+       pointers in the walk cache, writes hart 0's satp and reads page P before its fence, so
+       its walk starts from R2's pointer. Hart 0's request for P joins that walk by its equal
+       key and gets R2's frame, which is also cached for hart 0.
+     - serious
+     - None yet. The walker's record would keep the hart mask of the walk-cache entry that
+       its walk started from, and only those harts would join, take or be installed for.
+     - ``CrossHartWalkCacheTest``, a known failure
+   * - D2
+     - A slot whose hart left its satp starts a root walk beside a walk of its key that
+       started from the walk cache, which the notes' rule of one walk per key forbids.
+     - moderate
+     - The interface, the microarchitecture note and the ordering note state the exception,
+       and the checker allows exactly that case.
+     - ``SatpReturnTest`` (large build), the walk counter of every top-level test
+   * - D3
+     - The latency row for four ports missing together promises 70 cycles to a request that
+       finds an equal walk it may not join.
+     - minor
+     - The row counts only an equal walk the request may join.
+     - ``LatencyTest`` unchanged
+   * - D4
+     - The hart writes another satp and the first one back while the request's own walk from
+       the walk cache is in flight. The interface said such a request uses no cached
+       translation and the walk caches nothing for that hart, yet the walk answers it and
+       caches its leaf.
+     - minor
+     - The interface states that a walk joined or started before the change still answers
+       the request, and the caching rule by the live satp at the R beat stands alone.
+     - No directed test. The case changes only the interface's wording.
+
 IOMMU plan
 ----------
 
