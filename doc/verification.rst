@@ -116,7 +116,10 @@ Top-level tests
        ``SatpReturnTest`` (a held response of hart 1 under root A, withdrawn by a fence of
        hart 0 that covers nothing after hart 1 moved to root B of the same ASID and wrote
        root A back without a fence, alone or beside a read of the same page that walks from
-       root B's cached pointers 0 to 6 cycles after that fence)
+       root B's cached pointers 0 to 6 cycles after that fence), ``CrossHartWalkCacheTest``
+       (hart 1 caches the pointers of root B, writes root A of the same ASID without a fence
+       and reads a page of that region, and hart 0, which only ran root A, reads the page 0
+       to 6 cycles later and must get root A's frame)
    * - fences
      - ``FenceFormsTest``, ``FenceRandomTest``, ``FenceDirectedTest``, ``FenceDuringReadTest``,
        ``AsidFenceSparesGlobalTest``, ``FenceBackpressureTest``, ``WithdrawnResponseTest``,

@@ -625,3 +625,148 @@ class SatpReturnTest(FenceBase):
             self.counts["shared.walk_cache_walks"] += 1
         if record_live.paddr == self.frame("b", ROUND_PAGE):
             self.counts["shared.port3_root_b"] += 1
+
+
+# CROSS-HART WALK CACHE
+CROSS_ASID = 12
+CROSS_PAGE = 0x23456000
+CROSS_NEIGHBOUR = 0x23457000         # same 2 MiB region as CROSS_PAGE
+CROSS_FRAMES = {"one": {CROSS_PAGE: 0x331, CROSS_NEIGHBOUR: 0x332},
+                "two": {CROSS_PAGE: 0x441, CROSS_NEIGHBOUR: 0x442}}
+
+
+@pyuvm.test(timeout_time=TIMEOUT_MS * 2, timeout_unit="ms")
+class CrossHartWalkCacheTest(FenceBase):
+    """A hart must not share a walk that started from another hart's walk-cache entry.
+
+    Hart 0 runs root one and hart 1 root two, both under one ASID. Port 3 reads page N under
+    root two, so the pointers of N's 2 MiB region are cached for hart 1. Hart 1 then writes
+    root one without a fence and reads V on port 3, and port 1 reads V a few cycles later.
+    Hart 0 never ran root two, so port 1 and a later fetch of V on port 0 must get root one's
+    frame, while port 3 may get either.
+    """
+
+    OFFSETS = range(7)                   # port 1's request after port 3's
+    LEAD = 4                             # port 3's request after the satp write
+
+    def frame(self, root, vaddr):
+        return (CROSS_FRAMES[root][vaddr] << 12) | (vaddr & PAGE_OFFSET)
+
+    async def body(self):
+        env = self.env
+        sb = env.scoreboard
+        sb.unfenced_reuse = True
+
+        # TWO ROOTS OF ONE ASID
+        self.tables = Tables()
+        self.roots = {}
+        for root in ("one", "two"):
+            self.roots[root] = self.tables.space(CROSS_ASID)
+            for vaddr, ppn in CROSS_FRAMES[root].items():
+                self.tables.map(self.roots[root], vaddr, ppn)
+        await self.begin(self.tables.words, [self.roots["one"], self.roots["two"]])
+
+        self.counts = Counter()
+        for offset in self.OFFSETS:
+            await self.cross(offset)
+
+        metric("cross_hart.cases", len(self.OFFSETS))
+        for name, value in sorted(self.counts.items()):
+            metric(f"cross_hart.{name}", value)
+        if not self.counts["overlapped"]:
+            sb.error("port 1's request never missed while port 3's walk of V was in flight, "
+                     "so no join was possible")
+
+    async def cross(self, offset):
+        env = self.env
+        sb = env.scoreboard
+        root_one = self.roots["one"]
+        root_two = self.roots["two"]
+        label = f"port 1 reads V {offset} cycles after port 3"
+        await self.restart([root_one, root_two])
+
+        # Hart 1 caches root two's pointers
+        warm = (await self.settle([(DATA_PORT_1, CROSS_NEIGHBOUR)]))[0]
+        if warm is None or not hasattr(warm, "delivered"):
+            return
+        if (warm.satp, warm.paddr, warm.fault) != \
+                (root_two, self.frame("two", CROSS_NEIGHBOUR), FAULT_NONE):
+            sb.error(f"{label}: port 3 read N under satp {warm.satp:#x} and got "
+                     f"{warm.paddr:#x} fault {warm.fault}, expected "
+                     f"{self.frame('two', CROSS_NEIGHBOUR):#x} from root two")
+        pointers_two = {self.pte_address(root_two, CROSS_PAGE, level) for level in (2, 1)}
+        leaves = {self.pte_address(root_one, CROSS_PAGE, 0): "one",
+                  self.pte_address(root_two, CROSS_PAGE, 0): "two"}
+
+        # Hart 1 moves to root one, then both harts read V
+        switch = env.cycle + 2
+        self.at_cycle(switch, lambda bench, now: bench.satp.__setitem__(1, root_one))
+        start = switch + self.LEAD
+        own = self.send(DATA_PORT_1, CROSS_PAGE, at=start)
+        other = self.send(DATA_PORT, CROSS_PAGE, at=start + offset)
+        if not await self.wait_until(lambda: self.answered(own) and self.answered(other), 600,
+                                     f"{label}: responses to V"):
+            return
+        record_own = self.record(own)
+        record_other = self.record(other)
+
+        # Stimulus as intended
+        for port, record, accept in ((DATA_PORT_1, record_own, start),
+                                     (DATA_PORT, record_other, start + offset)):
+            if record.accept != accept or record.satp != root_one:
+                sb.error(f"{label}: port {port} read of V transferred in cycle {record.accept} "
+                         f"under satp {record.satp:#x}, intended {accept} under root one")
+                return
+
+        # First walk of V after the switch
+        reads = [(cycle, address & ~0x7) for cycle, _, address in env.ar_log if cycle >= start]
+        beats = sorted((beat, leaves[address & ~0x7]) for beat, _, address, issued, _
+                       in env.r_log if issued >= start and address & ~0x7 in leaves)
+        if not beats:
+            sb.error(f"{label}: no leaf PTE of V was read after cycle {start}")
+            return
+        walk_end, walk_root = beats[0]
+        if walk_root == "two" and not pointers_two & {address for _, address in reads}:
+            self.counts["walk_cache_walks"] += 1
+        if record_other.accept + 2 <= walk_end:
+            self.counts["overlapped"] += 1
+
+        # Port 1 strictly from root one
+        expected = sv39.translate(self.now_reader(), root_one, CROSS_PAGE, record_other.access,
+                                  record_other.priv, record_other.sum, record_other.mxr)
+        if (record_other.paddr, record_other.fault) != (expected.paddr, expected.fault):
+            source = "root two" if record_other.paddr == self.frame("two", CROSS_PAGE) \
+                else "neither root"
+            sb.error(f"{label}: hart 0 read V under root one in cycle {record_other.accept} and "
+                     f"got {record_other.paddr:#x} fault {record_other.fault} in cycle "
+                     f"{record_other.delivered}, expected {expected.paddr:#x} (seen is from "
+                     f"{source}, first walk of V after the switch read root {walk_root}'s leaf "
+                     f"and ended in cycle {walk_end})")
+            self.counts["hart0_root_two"] += record_other.paddr == self.frame("two", CROSS_PAGE)
+        else:
+            self.counts["hart0_root_one"] += 1
+
+        # Port 3 from either root
+        legal = {(result.paddr, result.fault) for result in (
+            sv39.translate(self.now_reader(), satp, CROSS_PAGE, record_own.access,
+                           record_own.priv, record_own.sum, record_own.mxr)
+            for satp in (root_one, root_two))}
+        if (record_own.paddr, record_own.fault) not in legal:
+            sb.error(f"{label}: hart 1 read V under root one and got {record_own.paddr:#x} "
+                     f"fault {record_own.fault}, expected the frame of root one or root two")
+        else:
+            self.counts["hart1_root_" + ("two" if record_own.paddr ==
+                                         self.frame("two", CROSS_PAGE) else "one")] += 1
+
+        # Later hart 0 requests
+        later = await self.settle([(FETCH_PORT, CROSS_PAGE ^ 0x80),
+                                   (DATA_PORT, CROSS_PAGE ^ 0x40)])
+        for port, record in zip((FETCH_PORT, DATA_PORT), later):
+            if record is None or not hasattr(record, "delivered"):
+                continue
+            expected = sv39.translate(self.now_reader(), root_one, record.vaddr,
+                                      record.access, record.priv, record.sum, record.mxr)
+            if (record.paddr, record.fault) != (expected.paddr, expected.fault):
+                sb.error(f"{label}: later port {port} read of {record.vaddr:#x} got "
+                         f"{record.paddr:#x} fault {record.fault}, expected {expected.paddr:#x}")
+        await self.drain(500)

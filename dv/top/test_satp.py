@@ -12,6 +12,7 @@ SATP_TESTS = [
     "AcceptanceHitTest",
     "SatpSameCycleTest",
     "SatpReturnTest",
+    "CrossHartWalkCacheTest",
 ]
 
 
