@@ -43,41 +43,46 @@ below).
 
 ## Releases
 
-Release 1.1 is the first release with both blocks, on the RTL of this commit.
+Release 1.1 is the first release with both blocks, at commit 116ffd5. Its TLB layouts were
+those of the release 1.0 RTL, which `make equiv-release` proved equivalent, and the IOMMU was
+laid out on its own RTL. Release 1.0 named the TLB block alone, at an earlier commit on which
+both builds passed `make pnr` and `make gates-routed`.
 
-- TLB block. Since release 1.0 its RTL has gained the miss tracker's `WALKER_PER_HART`
-  parameter, which `bg_tlb_top` leaves off, and a flop branch of the SRAM wrapper for arrays of
-  at most 4,096 bits, which neither build takes. `make equiv-release` proves `bg_tlb_top` of
-  both builds equivalent to the release 1.0 RTL with eqy, with `BG_ASAP7` defined, so the
-  SRAM wrapper's macro tiling and the clock gate are in the check. Its `make pnr` and
-  `make gates-routed` figures are therefore those of the release 1.0 RTL, and they were not
-  rerun. Lint, elaboration, every test, `make coverage`, `make formal`, `make mutants` and
-  `make synth` ran on this RTL.
-- IOMMU. Laid out whole by `make pnr-iommu` on this RTL, it passes every layout check of the
-  requirements at 3.0 ns, and its synthesized and routed netlists pass `make gates-iommu` and
-  `make gates-routed-iommu`.
+This commit is not a release. Since release 1.1 two changes touch the TLB block and the IOMMU:
+
+- The port queue and the miss tracker, which both blocks use, keep a request whose hart (or
+  device) has left the captured satp (or context) in any cycle since its transfer off every
+  cached translation, even after the hart writes that satp back. The RTL of both TLB builds
+  and of the IOMMU changed.
+- Every port is timed against one port clock, the `clk` edge delayed by 211 ps, for inputs and
+  outputs alike (see Bluegrass-TLB interface, Clock and reset). The earlier constraints timed
+  the minimum input delay as if the neighbours were clocked after the block's tree and the
+  minimum output delay as if they were clocked at the ideal edge, so no output hold check could
+  fail. Now both can.
+
+The layouts and gate-level runs below were made from commit 5ec8c53, whose RTL, flow configs
+and SDC are those of this commit. All three pass every layout check of the requirements at
+3.0 ns.
 
 | sign-off check | TLB small | TLB large | IOMMU | make target |
 |---|---|---|---|---|
-| RTL the layout and gate-level runs used | release 1.0, proved equivalent to this commit's by `equiv-release` | release 1.0, proved equivalent to this commit's by `equiv-release` | this commit | |
 | nets not routed, router DRC violations | 0, 0 | 0, 0 | 0, 0 | `pnr` |
-| worst setup slack at WC and BC, 3.0 ns | +448.4 ps, +797.4 ps | +372.3 ps, +747.6 ps | +472.2 ps, +828.8 ps | `pnr` |
-| worst hold slack at WC and BC | +80.5 ps, +8.8 ps | +74.2 ps, +25.4 ps | +50.8 ps, +24.8 ps | `pnr` |
+| worst setup slack at WC and BC, 3.0 ns | +432.8 ps, +816.5 ps | +234.7 ps, +850.5 ps | +420.4 ps, +761.2 ps | `pnr` |
+| worst hold slack at WC and BC | +81.5 ps, +22.6 ps | +80.1 ps, +27.2 ps | +68.3 ps, +28.6 ps | `pnr` |
+| worst hold slack of an output at WC and BC | +224.4 ps, +46.7 ps | +203.5 ps, +85.5 ps | +260.2 ps, +67.0 ps | `pnr` (report of the timing script) |
 | ports with separate minimum and maximum delays | 831 of 831 | 831 of 831 | 1,496 of 1,496 | `pnr` |
 | synthesized netlist from X and under one top-level test | pass | pass | pass | `gates` |
 | routed netlist from X and under one top-level test | pass | pass | pass | `gates-routed` |
 
-Not run for release 1.1: the TLB block's `make pnr`, `make gates` and `make gates-routed`
-(release 1.0 RTL, proved equivalent), `make formal-extra` (its TLB jobs ran on the release
-1.0 RTL and `iommu_read_order_deep` on this IOMMU RTL at an earlier commit), the TLB block's
-rows of `make mutants-top`, `make soak`, and `make model` (the same models ran at an earlier
-commit). The QEMU and Spike cross-checks ran only inside the CI run.
+Not run on this RTL: `make formal-extra` (its TLB jobs ran on the release 1.0 RTL and
+`iommu_read_order_deep` on the release 1.1 IOMMU RTL), `make soak`, `make model` (the models
+are unchanged and ran at an earlier commit), `make equiv-release` (it holds up to commit
+f9dc10e only), the rows of `make mutants-top` outside the port and the miss tracker, and
+`make mutants-top-iommu`. The QEMU and Spike cross-checks ran only inside the CI run.
 Every target of the requirements is given beside its figure and make target under Measured
-results and IOMMU results, and no known issue is a data corruption, a lost or duplicated
-response or a hang.
-
-Release 1.0 named the TLB block alone, at an earlier commit on which both builds passed
-`make pnr` and `make gates-routed`.
+results and IOMMU results. One known issue is a wrong translation in legal use (a walk-cache
+entry of one hart reaching the other, see Known issues), found by a design review of the satp
+repair and not repaired yet. No known issue is a lost or duplicated response or a hang.
 
 ## Features
 
@@ -85,6 +90,8 @@ Release 1.0 named the TLB block alone, at an earlier commit on which both builds
   on micro-TLB hits, and hits on one port proceeding under a miss on another.
 - Micro-TLBs of 4 or 8 entries per port, looked up in the request cycle, with a satp copy and
   the refill rule that keeps a stale translation out after a satp change.
+- A request whose hart leaves the captured satp while it waits is walked from its captured
+  root, even if the hart writes that satp back before it is translated.
 - Shared TLB of 32 x 4 or 128 x 4 entries in one SRAM word per set, holding 4 KiB, 64 KiB
   (Svnapot), 2 MiB and 1 GiB pages with ASID tags, global entries, PLRU replacement, overlap
   invalidation on install, and a hart mask so that ASIDs stay local to a hart while two harts
@@ -145,7 +152,7 @@ make lint elab coverage formal mutants
 | `pnr` | the whole OpenROAD flow on each build and on the IOMMU at their full sizes, with timing at both corners and the flow report (needs `FLOW_HOME`, outside CI); `LAYOUT_REDUCED=1` lays the large build out at reduced sizes instead |
 | `gates` | the synthesized netlist of each build and of the IOMMU from X in Icarus with `qreq_n` high and low at reset release, then `LatencyTest` (TLB builds) or `GateTest` (IOMMU) on it in Verilator (needs `make synth` first, outside CI, `GATES_CHECK=reset` or `test` runs one of the two) |
 | `gates-routed` | the same two checks on the routed netlist of each build and of the IOMMU (needs `make pnr` first, outside CI) |
-| `equiv-release` | eqy proof of `bg_tlb_top` of both builds against the release 1.0 RTL taken from git, with `BG_ASAP7` defined (outside CI) |
+| `equiv-release` | eqy proof of `bg_tlb_top` of both builds against the release 1.0 RTL taken from git, with `BG_ASAP7` defined (outside CI). It passes on the TLB RTL up to commit f9dc10e and fails on later RTL, whose satp repair changes the ports' and the miss tracker's behaviour |
 
 Python packages (cocotb 2.1.0, pyuvm 5.0.0, cocotbext-axi 0.1.28, pytest, pytest-xdist,
 spike 0.0.5.dev20) are installed by `.ci/run` into `build/venv`, which it makes with Python 3.11 because the spike wheel is built for that version only. Verilator 5.052, slang, Yosys
@@ -186,15 +193,13 @@ proofs, the coverage rules and the activity trace are in
 
 ## Measured results
 
-Figures from `make coverage`, `make formal`, `make mutants` and `make equiv-release` are on the
-RTL of this commit. The TLB block's figures from its tests (run in the coverage pass, both
-builds, random initial state, assertions on), `make model`, `make qemu` and `make synth` come
-from runs on the same TLB RTL, models and tests. Figures from `make formal-extra`,
-`make mutants-top`, `make soak`, `make gates`, `make pnr` and `make gates-routed` were measured
-on the RTL of release 1.0, which `make equiv-release` proves equivalent to this commit's, and
-were not rerun.
-Latencies are in cycles from the cycle the request or fence is presented with ready high, and
-the memory returns each R beat 20 cycles after the AR transfer.
+Figures from the tests (run in the coverage pass, both builds, random initial state, assertions
+on), `make coverage`, `make formal`, `make mutants`, `make synth`, `make gates`, `make pnr` and
+`make gates-routed` are on the RTL of this commit. Figures from `make model`, `make formal-
+extra`, `make soak` and `make mutants-top` (apart from the rows in the port and the miss
+tracker) were measured on earlier RTL and were not rerun, and `make equiv-release` holds up to
+commit f9dc10e. Latencies are in cycles from the cycle the request or fence is presented with
+ready high, and the memory returns each R beat 20 cycles after the AR transfer.
 
 | figure | target | small | large | make target |
 |---|---|---|---|---|
@@ -228,56 +233,56 @@ the memory returns each R beat 20 cycles after the AR transfer.
 | formal jobs outside CI | every job PASS | `progress_two_walkers` PASS (bmc, 26 cycles), `progress_repeat` both covers reached, `progress_reach` all 10 covers reached with no reset after the first cycle (steps 12 to 24, 6,667 s), `stlb_walkers` PASS, `stlb_bound_walkers` PASS (PDR, unbounded, 3,986 s), `progress` PASS (bmc, 32 cycles, 1,162 s) | | `formal-extra` |
 | response bound at the `progress` sizes, from the unit bound proofs | 652 cycles | 568 cycles at one walker, 562 at two, and 562 at two walkers tied to the harts (fill bound 130 cycles from `miss_tracker_bound_tied`, inside the 187 cycles that `port_bound_walkers` assumes) | | `formal` and `formal-extra` (`*_bound`, `*_bound_walkers` and `miss_tracker_bound_tied` jobs) |
 | mutants caught by a unit testbench or eqy (14 rows) | each killed, proved equivalent or waived, at most 2 waived in the table | 12 killed, 1 proved equivalent (row 19), 1 waived (row 35, one of the table's two waivers) | | `mutants` |
-| mutants caught by a top-level test (16 rows) | as above | 13 killed (rows 1, 2, 5, 13, 14, 21, 22, 23, 27, 29, 30, 31, 36), 2 proved equivalent (row 33 by eqy, row 34 by sby), 1 waived (row 24, the table's other waiver), on the release 1.0 RTL | | `mutants-top` |
+| mutants caught by a top-level test (16 rows) | as above | 13 killed (rows 1, 2, 5, 13, 14, 21, 22, 23, 27, 29, 30, 31, 36), 2 proved equivalent (row 33 by eqy, row 34 by sby), 1 waived (row 24, the table's other waiver), on the release 1.0 RTL. The rows in the port and the miss tracker ran again on this RTL: 2, 13, 14 and 31 killed, 33 and 34 proved equivalent | | `mutants-top` |
 | mutant table: one-line RTL faults | 30, half in control logic | 30 rows, 15 control and 15 data | | `mutants`, `mutants-top` (`dv/mutants/mutants.csv`) |
 | message model (`bg_fence_msg`) | no error, under 5 min | 1,377,288 states, no error, 41 s | | `model` |
 | pipeline model (`bg_stlb_pipe`) | no error, under 5 min | 332,352 states, no error, 160 s (beside other jobs) | | `model` |
 | QEMU cross-check | no disagreement | 6,157 accesses, none | | `test` (`dv/qemu`) |
 | Spike cross-check | no disagreement | 7,645 accesses (1,008 on 64 KiB pages and 1,272 on reserved N encodings), none | | `qemu` (`dv/qemu`, 20 passed in 57 s on one core) |
 | further seeds of `RandomTrafficTest` (1001 to 1510) and `FenceRandomTest` (2001 to 2150), each item from its own Verilator seed | no failure | 660 of 660 pass | 660 of 660 pass | `soak` (1,320 items in 35 min on 8 cores) |
-| cells after synthesis | none | 34,718 | 57,307 | `synth` |
-| cell area after synthesis (um2) | none | 5,369.8 | 10,097.0 | `synth` |
-| worst setup slack after synthesis, slow corner, 3.0 ns | 0 or more | +891.5 ps | +747.8 ps | `synth` |
-| `bg_tlb_top` equivalent to the release 1.0 RTL, `BG_ASAP7` defined | every partition proved | 12,496 of 12,496 proved, 1,084 s | 15,784 of 15,784 proved, 1,478 s | `equiv-release` |
+| cells after synthesis | none | 35,397 | 58,062 | `synth` |
+| cell area after synthesis (um2) | none | 5,464.4 | 10,204.6 | `synth` |
+| worst setup slack after synthesis, slow corner, 3.0 ns | 0 or more | +729.3 ps | +512.1 ps | `synth` |
+| `bg_tlb_top` equivalent to the release 1.0 RTL, `BG_ASAP7` defined, on the RTL of commit f9dc10e (not this RTL) | every partition proved | 12,496 of 12,496 proved, 1,084 s | 15,784 of 15,784 proved, 1,478 s | `equiv-release` |
 | synthesized netlist from X in Icarus, reset ending with `qreq_n` high: every control output known, then running | known | pass | pass | `gates` |
 | synthesized netlist from X in Icarus, reset ending with `qreq_n` low: every control output known, stopped with ports closed, running after `qreq_n` rises | known, and the Q-Channel states of the interface | pass | pass | `gates` |
 | synthesized netlist under `LatencyTest` | pass | pass, same figures as RTL | pass, same figures as RTL | `gates` |
 | layout: nets not routed | 0 | 0 | 0 | `pnr` |
 | layout: router DRC violations | 0 | 0 | 0 | `pnr` |
-| layout: worst setup slack, WC and BC, 3.0 ns | 0 or more | +448.4 ps, +797.4 ps | +372.3 ps, +747.6 ps | `pnr` |
-| layout: worst hold slack, WC and BC | 0 or more | +80.5 ps, +8.8 ps | +74.2 ps, +25.4 ps | `pnr` |
+| layout: worst setup slack, WC and BC, 3.0 ns | 0 or more | +432.8 ps, +816.5 ps | +234.7 ps, +850.5 ps | `pnr` |
+| layout: worst hold slack, WC and BC | 0 or more | +81.5 ps, +22.6 ps | +80.1 ps, +27.2 ps | `pnr` |
 | layout: ports with separate minimum and maximum delays | all | 831 of 831 | 831 of 831 | `pnr` |
-| layout: cells without fill, tap and tie cells, and timing repair buffers among them | none | 33,995, 3,006 | 58,072, 6,060 | `pnr` |
-| layout: core utilization and die | none | 41.5 %, 118.00 x 118.00 um | 41.6 %, 161.75 x 161.75 um | `pnr` |
+| layout: cells without fill, tap and tie cells, and timing repair buffers among them | none | 34,873, 3,116 | 57,880, 5,662 | `pnr` |
+| layout: core utilization and die | none | 41.4 %, 119.42 x 119.42 um | 41.3 %, 162.53 x 162.53 um | `pnr` |
 | routed netlist from X in Icarus, reset ending with `qreq_n` high and low | known, and the Q-Channel states of the interface | pass, both | pass, both | `gates-routed` |
 | routed netlist under `LatencyTest` | pass | pass, same figures as RTL | pass, same figures as RTL | `gates-routed` |
-| `.ci/run` on a clean clone of this code's last code commit, empty HOME | half an hour on eight cores (aim), under 100 minutes on two | eight cores, with a synthesis job on up to two of them for part of the run: 418 passed, 0 failed, 644 s (10.7 min), of it lint and elab of the five builds 27 s, tests and coverage 361 s (411 test items, 92 of them the L2's), mutants 242 s, with the proofs beside them (418 s); Debian packages were already installed. No two-core run of this code was made. | | `.ci/run` (`make lint elab coverage formal mutants`) |
+| `.ci/run` on a clean clone of this code's last code commit, empty HOME | half an hour on eight cores (aim), under 100 minutes on two | six cores (`taskset -c 2-7`) beside a layout run on the machine's other cores and on some of the same ones: 421 passed, 0 failed, 1,240 s (20.7 min), with 408 test items passed and 8 marked known failures; Debian packages were already installed. No run on eight free cores or on two cores was made for this code. | | `.ci/run` (`make lint elab coverage formal mutants`) |
 | lint waivers, coverage exclusions and timing exceptions, each with its reason | every one | 4 waivers in `rtl/bg_lint.vlt` (one for the IOMMU's tied miss tracker), 5 exclusions in `dv/coverage/exclusions.csv` (2 in the small build, 3 IOMMU default arms), 1 false path (`qreq_n`, synchronized) in `syn/constraints.sdc`, each with its reason | | `lint`, `coverage`, `pnr` |
 | corner cases of the requirements, each driven by a named test (see Verification, Top-level tests) | pass | pass | pass | `test` |
+| held response withdrawn by a fence of the other hart after its hart left the captured satp and wrote it back, alone and beside a walk from the other root's cached pointers 0 to 6 cycles later | the captured root's frame in every sub-case | 17 of 17 | 17 of 17 | `test` (`SatpReturnTest`) |
 | lint (Verilator `-Wall`, slang) and elaboration checks, each build | no warning, latch, loop, undriven or multiply driven net | pass | pass | `lint`, `elab` (in `.ci/run`) |
 
-The worst setup path after synthesis of the small build is the combinational path from
-`fence_valid` to `qactive`. In the large build it runs from `m_axi_rdata` through the walker's
-leaf and the miss tracker's fill into a micro-TLB entry.
+The worst setup path after synthesis of the small build runs from `m_axi_rdata` through the
+walker's leaf and the miss tracker's fill into a micro-TLB entry. In the large build it runs
+from `satp` through the miss tracker's key compare and fill into a micro-TLB entry.
 
-Both builds are laid out at their full sizes with `make pnr`, from one config and SDC, and
-both layouts of the release 1.0 RTL pass every check of the requirements at 3.0 ns: every net routed, no
-router DRC violation, no negative setup or hold slack at WC and BC, and separate minimum and
-maximum delays on all 831 ports. The SDC's input minimum delay is 250 ps, taken from the
-block's own clock tree (the earliest clock arrival at the fast corner after clock tree
-synthesis of the small build, 211 ps, plus a flop's clock-to-output), and hold is repaired with
-a 20 ps margin (`HOLD_SLACK_MARGIN`). With the earlier 100 ps input minimum delay, clock tree
-synthesis of the small build inserted 5,449 hold buffers and about 6,400 of its 37,045 cells
-were timing repair buffers. With 250 ps it inserts 1,099 hold buffers in the small build and
-2,972 in the large one, and the routed layouts hold 3,006 timing repair buffers among 33,995
-cells (small) and 6,060 among 58,072 (large).
-
-Detailed routing took 1 hour 20 minutes with eight threads and a peak of 13.8 GB for the small
-build, and 2 hours 6 minutes with six threads and a peak of 21.2 GB for the large one. The
-small build's flow ran from synthesis to global routing at an earlier commit with the same
-RTL, config and SDC, and its detailed routing and the stages after it continued from that
-global route. The narrowest figure is the small build's hold slack at BC, +8.8 ps after routing
-against +20 ps planned by the repair margin.
+Both builds are laid out at their full sizes with `make pnr`, from one config and SDC. Every
+port is timed against the port clock, a virtual clock with a 211 ps source latency (the
+earliest clock arrival at the fast corner after clock tree synthesis of the small build at
+release 1.0), with a 40 ps minimum input delay and a 50 ps minimum output delay, so input and
+output hold are checked under one assumption about the neighbours' clock. Hold is repaired with
+a 20 ps margin (`HOLD_SLACK_MARGIN`). Clock tree synthesis inserts 1,099 hold buffers in the
+small build and 896 in the large one. The small build's layout on this RTL passes every check
+of the requirements at 3.0 ns: every net routed, no router DRC violation, no negative setup or
+hold slack at WC and BC, and separate minimum and maximum delays on all 831 ports. Its flow
+took 64 minutes with six threads, 37 minutes of it in detailed routing, which peaked at 13.4
+GB. Its narrowest figure is the hold slack at BC, +22.6 ps against the 20 ps repair margin. Its
+narrowest output hold slack is +46.7 ps at BC (`rsp_paddr`). The large build's layout on this
+RTL passes the same checks. Its flow ran from synthesis to global routing at two threads beside
+the IOMMU's layout (47 minutes), and its detailed routing took 52 minutes at six threads with a
+peak of 21.5 GB. Its narrowest figure is the setup slack at WC, +234.7 ps, on the path from
+`satp` through the miss tracker's key compare and fill into a micro-TLB entry, which the satp
+repair lengthened. Its narrowest output hold slack is +85.5 ps at BC (`rsp_paddr`).
 
 ## IOMMU
 
@@ -343,12 +348,13 @@ and the tests in [IOMMU verification](doc/iommu_verification.rst).
 
 ### IOMMU results
 
-Figures from the tests (in the coverage pass, random initial state, checkers bound),
-`make coverage`, `make formal`, `make mutants`, `make mutants-top-iommu`, `make synth`,
-`make pnr-iommu`, `make gates-iommu` and `make gates-routed-iommu` are on the RTL of this
-commit, and those of `make model` on the same channel model. Latencies are in cycles from the
-upstream AR or AW handshake to the first cycle with the downstream AxVALID high, with a PTE
-memory that answers 20 cycles after each AR transfer.
+Figures from the tests (in the coverage pass, random initial state, checkers bound), `make
+coverage`, `make formal`, `make mutants`, `make synth`, `make pnr-iommu`, `make gates-iommu`
+and `make gates-routed-iommu` are on the RTL of this commit, and those of `make model` on the
+same channel model. `make mutants-top-iommu` and `make formal-extra` ran on the release 1.1
+RTL, before the repair of the port queue and the miss tracker, and were not rerun. Latencies
+are in cycles from the upstream AR or AW handshake to the first cycle with the downstream
+AxVALID high, with a PTE memory that answers 20 cycles after each AR transfer.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -363,6 +369,7 @@ memory that answers 20 cycles after each AR transfer.
 | command under streaming DMA from both devices, longest: global, PSCID, vaddr, both | the fence target after the walks in flight, plus the drain of older transactions | 21, 27, 25, 28 (10 cycles or more inside the test's bound every time) | `test` (`CommandFormsTest`) |
 | reads taken in the acceptance cycle and up to the core's done, then the page remapped | stale before the boundary, none after completion | stale up to offset 0, fresh from offset 1, drain at most 48 cycles | `test` (`CommandDrainTest`) |
 | accesses to an unmapped or remapped page's old frame after a command completes | 0 | 0 in 29 checks over 32 rounds (4 KiB, global and 2 MiB pages) | `test` (`RemapTest`) |
+| read held in the core while its device leaves its context and writes it back, then sent back by a command that does not cover it | the accepted context's frame | the accepted context's frame on each device | `test` (`ContextReturnTest`) |
 | channel ordering model's counterexamples as directed tests | pass | 5 of 5 pass | `test` (`OrderingCounterexampleTest`) |
 | fault causes 256, 260, 1, 5, 7, 12, 13, 15 and their records | the model's | all as predicted, queue keeps the first 8 of 12 with overflow set | `test` (`FaultTest`) |
 | Q-Channel request with a read open, W owed, a walk in flight or a command running; idle | deny; accept | deny in each, accept when idle, 3 fresh PTE reads after wake, registers and records kept | `test` (`QChannelTest`) |
@@ -374,8 +381,8 @@ memory that answers 20 cycles after each AR transfer.
 | IOMMU formal job outside CI | PASS | `iommu_read_order_deep` (PDR, unbounded, four open transactions, 198 to 315 s) | `formal-extra` |
 | IOMMU mutants (30 rows, 15 control, 15 data) against the unit tests | each killed, proved equivalent or waived, at most 2 waived | 28 killed by the unit tests, 2 waived (rows 20 and 28, unread reset values) | `mutants` (`dv/mutants/iommu_mutants.csv`) |
 | IOMMU mutants against the top-level tests | each killed or listed | 28 killed (20 by an assertion, 7 by the scoreboard or a register check, 1 by the watchdog); rows 12 and 26 survived the first run and are killed by `RegisterMapTest`, written for them; the waived rows 20 and 28 survive | `mutants-top-iommu` |
-| cells and area after synthesis | none | 65,637 cells, 9,409.7 um2 | `synth` (`synth-iommu`, and the synthesis step of `pnr-iommu`) |
-| worst setup slack after synthesis, slow corner, 3.0 ns | 0 or more | +866.7 ps (from `pte_axi_rdata` through a walker's leaf into a micro-TLB entry), so no path needed pipelining | `synth` (`synth-iommu`) |
+| cells and area after synthesis | none | 65,876 cells, 9,481.5 um2 | `synth` (`synth-iommu`, and the synthesis step of `pnr-iommu`) |
+| worst setup slack after synthesis, slow corner, 3.0 ns | 0 or more | +676.8 ps (from `pte_axi_rdata` through a walker's leaf into a micro-TLB entry), so no path needed pipelining | `synth` (`synth-iommu`) |
 | ports with minimum and maximum delays after synthesis | all | 1,496 of 1,496 | `synth` (`synth-iommu`) |
 | lint and elaboration of the IOMMU with its checkers | no warning, latch, loop, undriven or multiply driven net | pass | `lint`, `elab` |
 | every read answered once: a last R beat only for an open ID, and each step of the oldest open read within 3 + (ARLEN + 1) cycles that no neighbour blocks (at most 4 steps) | a bound, proved | PASS, PDR, unbounded, ID width 1, lengths 0 and 1, three open, every neighbour free (368 to 792 s) | `formal` (`iommu_read_bound_free`) |
@@ -385,20 +392,23 @@ memory that answers 20 cycles after each AR transfer.
 | line and branch coverage of the IOMMU's own RTL (`rtl/iommu/*.sv`), 3 exclusions | 90 % | 100.0 % (339/339) lines, 99.3 % (139/140) branches | `coverage` |
 | IOMMU cover points (`bg_iommu_cover`) | each hit | 72 of 72 | `coverage` (`CornerCoverTest` hits every one) |
 | layout, whole: nets not routed, router DRC violations | 0, 0 | 0, 0 | `pnr` (`pnr-iommu`) |
-| layout: worst setup slack, WC and BC, 3.0 ns | 0 or more | +472.2 ps, +828.8 ps | `pnr` (`pnr-iommu`) |
-| layout: worst hold slack, WC and BC | 0 or more | +50.8 ps, +24.8 ps | `pnr` (`pnr-iommu`) |
+| layout: worst setup slack, WC and BC, 3.0 ns | 0 or more | +420.4 ps, +761.2 ps | `pnr` (`pnr-iommu`) |
+| layout: worst hold slack, WC and BC | 0 or more | +68.3 ps, +28.6 ps | `pnr` (`pnr-iommu`) |
+| layout: worst hold slack of an output, WC and BC | 0 or more | +260.2 ps, +67.0 ps (`m1_axi_wdata`) | `pnr` (`pnr-iommu`) |
 | layout: ports with separate minimum and maximum delays | all | 1,496 of 1,496 | `pnr` (`pnr-iommu`) |
-| layout: cells without fill, tap and tie cells, and timing repair buffers among them | none | 69,020, 8,772 | `pnr` (`pnr-iommu`) |
-| layout: core utilization and die | none | 42.9 %, 155.38 x 155.38 um | `pnr` (`pnr-iommu`) |
+| layout: cells without fill, tap and tie cells, and timing repair buffers among them | none | 69,416, 9,030 | `pnr` (`pnr-iommu`) |
+| layout: core utilization and die | none | 43.0 %, 155.96 x 155.96 um | `pnr` (`pnr-iommu`) |
 | synthesized and routed netlists from X in Icarus, reset ending with `qreq_n` high and low: every handshake, `pready`, `irq` and Q-Channel output known, payload known under its valid, then running | known, and the Q-Channel states of the interface | pass, pass | `gates-iommu`, `gates-routed-iommu` |
 | synthesized and routed netlists under `GateTest` (micro-TLB hit, shared-TLB hit, walk, error responses with records, W drop, command) | pass | pass, pass, with the RTL's figures (1, 3 and 66 cycles, command seen done in 9) | `gates-iommu`, `gates-routed-iommu` |
 
 The IOMMU is laid out whole by `make pnr-iommu`, from its own config (`syn/iommu`) and the SDC
 that the TLB block uses, so its ports have the same budgets and its only timing exception is
-the false path from the synchronized `qreq_n`. The flow ran from synthesis to the final report
-in 2 hours 12 minutes with six threads, 89 minutes of it in detailed routing, which peaked at
-22.7 GB. No path needed pipelining or an RTL change. The narrowest figure is the hold slack at
-BC, +24.8 ps against the 20 ps repair margin.
+the false path from the synchronized `qreq_n`. Clock tree synthesis inserts 5,530 hold
+buffers. The flow ran from synthesis to global routing at two threads beside another layout
+(1 hour 37 minutes), and detailed routing and the stages after it at eight threads, 47 minutes
+of it in detailed routing, which peaked at 23.3 GB with about 1.5 GB in swap. No path needed
+pipelining or an RTL change. The narrowest figure is the hold slack at BC, +28.6 ps against
+the 20 ps repair margin.
 
 ## L2
 
@@ -530,8 +540,13 @@ limit of a measurement, with its reason. The tests that fail are marked in
 | Murphi models | The models leave out global entries, the walk cache, Svnapot, the superpage flags and PTE changes, the message model has one port per hart and one walker, and the join of a waiting request to a new walk is not reached in the pipeline model (see Ordering and replay, What the models leave out). |
 | coverage counters | Verilator 5.052 generates no counter for the case arms of `vpn_mask` in `bg_pkg` and `vpn_part` in `bg_ptw`, so seven lines read zero in every run and count as missed. Toggle, expression and FSM coverage are not measured. |
 | gate-level scope | `make gates` runs the synthesized netlists with zero delay and no SDF. The walk and lookup counters need internal nets, so they are off in gate-level runs. The IOMMU's netlists run `GateTest` without the bound checkers, which are not part of a netlist. Their RLAST, WLAST, RRESP and BRESP come from register-slice payload flops without reset, so the reset check holds them known only while their valid is high. |
-| CI time on eight cores | The half-hour aim is stated for eight cores. The run of this code on eight cores shared up to two of them with a synthesis job, and its Debian packages were already installed, so its 10.7 minutes are not a clean figure. No run on two cores was made for this code. The L2's 92 test items took 785 s of worker time, which is about 100 s of the test stage on eight workers. The tests run once, in the coverage pass, and the proofs run beside the tests and the mutants from the start. |
-| TLB block's layout on this RTL | `make pnr` and `make gates-routed` ran on the release 1.0 RTL. `make equiv-release` proves the RTL of both builds equivalent to it with `BG_ASAP7` defined, the fakeram macros as the same black box on both sides and the clock-gate cell by its gate-level model. No equivalence check of the synthesized netlists was run, and `make synth` on this RTL gives 34,718 and 57,307 cells against 34,315 and 57,445 at release, because the technology mapping follows the changed names and order. |
+| CI time on eight cores | The half-hour aim is stated for eight cores. The run of this code had six cores, shared with a layout run, and its Debian packages were already installed, so its 20.7 minutes are not a clean figure. No run on eight free cores or on two cores was made for this code. The L2's 92 test items took 785 s of worker time, which is about 100 s of the test stage on eight workers. The tests run once, in the coverage pass, and the proofs run beside the tests and the mutants from the start. |
+| walk-cache entry of one hart reaching the other | A design review of the satp repair found that a walk started from one hart's walk-cache entry can be joined by the other hart's request of the same key. Hart 1 runs root R2 with ASID a while hart 0 runs root R1 with ASID a, hart 1 caches R2's pointers, writes hart 0's satp and reads page P before its fence, and hart 0's request for P joins that walk, so hart 0 gets R2's frame and the leaf is cached for hart 0. The interface allows a cached translation only to the harts it was cached for. The walker's record keeps no hart mask of the entry a walk started from. `CrossHartWalkCacheTest` drives this case and fails on both builds, where hart 0 gets R2's frame at six of its seven offsets and keeps it in its micro-TLB and the shared TLB, so it is marked as a known failure in `dv/known_issues.py`. A repair needs the walker's record to keep the hart mask of the walk-cache entry its walk started from, and the interface's Misses and Caching text to say which harts share such a walk. This is a wrong translation in legal use, present since the walk cache was added, and is not repaired in this commit. The IOMMU has the same path between a device's context write and its command. |
+| satp departure checks | The port's departure bit is checked through its use: the miss tracker's checker asserts that a slot whose hart has left its satp takes no shared-TLB hit, makes no walk-cache probe and joins or takes only a walk from the root, and the miss-tracker proofs take the bit as a free input. No assertion or proof checks the bit itself against the satp history of its entry. `SatpReturnTest` and `ContextReturnTest` check the outcome at the ports. |
+| walks beside a walk of one key | A request whose hart has left its satp since its transfer starts its own walk from the root beside a walk of its key that started from a walk-cache entry, so that page and satp are walked twice at once, as the interface states (Misses). The walk counter excuses exactly this case. |
+| `SatpReturnTest` in the small build | With one walker, the older held request always keeps the walker, so the other port joins its root walk and the side-by-side walk of the second case never happens in the small build. It happens in 10 of the 14 offsets in the large build, and the answer of the held request is checked at every offset in both builds. |
+| `ContextReturnTest` sequence | The IOMMU cannot hold a read in the core across a command, because a command completes only after every older transaction. The test therefore switches the device to the second context before the held read's walk reads its first PTE, with no command between, and sends the read back with a command that does not cover it after the device has written its first context back. |
+| layout commit | Both builds and the IOMMU were laid out from commit 5ec8c53, whose RTL, configs and SDC equal this commit's, and not from this commit itself. No equivalence check of the synthesized netlists against the release ones was run. |
 | IOMMU coverage | One branch of `bg_iommu_resp` (line 183, the write error state waiting while the B slice is full) is never taken. The address channel hands off an error only once every issued transaction of its channel has completed, so the B slice should then be empty, but this was not proved, and the branch stays in the count. The core's units inside the IOMMU are reported apart for information and held to the target in the TLB block's rows. 17 of the core's cover points cannot be reached in the IOMMU, because commands use only the first fence port. |
 | IOMMU proof sizes | The IOMMU channel proofs run at ID width 1, burst lengths 0 and 1 and at most three open transactions (four in `iommu_read_order_deep`), with 2 page-number bits and 2 data bits free, against 16 open transactions in the design. W routing (`iommu_write_routing`) is bounded at 10 cycles, the W router and response unit jobs at 20 cycles. That every transaction is answered is proved for the read channel only (`iommu_read_bound_free`), and in cycles that no neighbour blocks, not in plain cycles. A read job that assumed neighbours answering within 2 cycles and a write job in the unblocked form each ran over 20 minutes in PDR without a result, and a BMC of the write job found no counterexample up to step 12. Neither was kept, so the write channel's bound is checked in simulation only. Whether 3 is the least step constant was not found, and the per-transaction totals, 4 x (AxLEN + 5) cycles for a read and 6 x (AxLEN + 5) for a write, are an argument over the proved step bound. |
 | IOMMU unit testbenches | The unit testbenches of the address channel, the W router, the response unit and the register file check against models that their designers wrote from the same rules as the RTL, so those models are not independent. The reference model and the top-level tests in `dv/iommu` were written from the documents alone. |
@@ -545,9 +560,9 @@ limit of a measurement, with its reason. The tests that fail are marked in
 | L2 verification closure | The L2's coverage is reported as its own row for information and is not held to the 90 % target, and it has no cover points. None of the formal proofs that the plan names for the L2 (no two cores at T, inclusion, no probe while a GrantAck is outstanding, nothing lost or duplicated, at the stress size) is written yet, and the L2 has no mutant rows. Inclusion and single writer or many readers are checked in simulation against the core models. The response bound of the link checker is a fixed 4,096 cycles with `d_ready` high, not one derived from the design. |
 | L2 unit testbenches | The unit testbenches of the client link, the pipeline, the entry table, the data array, the memory port and the register file check against models that their designers wrote from the same briefs as the RTL, so those models are not independent. The reference model, the core models and the top-level tests in `dv/l2` were written from the documents and the top's ports alone, except `MacroEnableTest`, which reads the SRAM wrappers' enables inside the top to count macro enables. |
 | L2 protocol models | The message model runs with queues of depth one, one A request per core at a time, two data values and no PutPartialData, errors, maintenance or I/O burst order, and the pipeline model with one set, three lines and two entries (see Bluegrass L2 interface, Protocol model). The message model took 203 s of its five minutes on a loaded machine, and its C compile takes about 80 s more. The planted-fault copies of the models were not committed. |
-| L2 layout | The L2 has been synthesized once (`make synth-l2`, 16 minutes on two cores) and not laid out, so no `make pnr`, hold or gate-level figure exists for it. The synthesis slack is before placement, with an ideal clock and no wire load. |
+| L2 layout | The L2 has been synthesized once (`make synth-l2`, 16 minutes on two cores) and not laid out, so no `make pnr`, hold or gate-level figure exists for it. The synthesis slack is before placement, with an ideal clock and no wire load, and was measured with the earlier port budgets (ports timed against the ideal `clk` edge with a 250 ps minimum input delay), not against the port clock. |
 | L2 retry path | A miss whose set has no way free of active entries is sent back to its port. With no more entries than ways, as in both configurations, this cannot happen, because the entry table is then full and no A request enters. The retry path is run only by the pipeline's unit testbench, in a configuration with 8 entries and 4 ways. |
-| IOMMU layout memory | Detailed routing of the whole IOMMU took 89 minutes at six threads and peaked at 22.7 GB, close to the 24 GB of the machine, so jobs beside it must stay small, or the router must run with fewer threads. |
+| IOMMU layout memory | Detailed routing of the whole IOMMU peaked at 23.3 GB with eight threads, with about 1.5 GB in swap beside a placement run (22.7 GB at six threads before), close to the 24 GB of the machine, so jobs beside it must stay small, or the router must run with fewer threads. |
 | IOMMU stimulus limits | Only `ID_WIDTH` 4 is simulated. The random test changes a pointer PTE only while no transaction under it is queued or open, and uses those pages again only after a PSCID-only or global command has completed, so a walk racing a pointer write and a pointer change followed by a command with an address are not exercised, and the model's one-image walk relies on this. Most fault records of the random test can be made anywhere in a window of up to 199 cycles (5 of 269 have an exact cycle), so there the order of records of different channels is checked only where the windows and the register reads fix it. The order of walk-fault records made close together is printed, not checked, and "about 135" cycles for a device's second walk is checked as at most 140. |
 | IOMMU ordering model timing | The requirements ask for the channel ordering to be model-checked before its RTL is written. The rules were fixed first, and the model and the front end's RTL were written from them side by side. The first model run ended a few minutes after the front end's first RTL commit. It found no counterexample to the rules, and the RTL was not changed because of it. |
 | IOMMU upstream masters | The upstream DMA masters are built on cocotbext-axi's AXI channel sources and sinks rather than its `AxiMaster`, because `AxiMaster` splits every burst at a 4 KiB boundary (a crossing burst is the stimulus of cause 260) and cannot hold W back from its AW. Downstream, cocotbext-axi's `AxiRam` answers. |
