@@ -89,6 +89,7 @@ module bg_miss_tracker
   logic          [     NUM_WALKERS-1:0][  VPN_WIDTH-1:0] walk_vpn_q;
   satp_t                                                 walk_satp_q    [NUM_WALKERS];
   logic          [     NUM_WALKERS-1:0]                  walk_root_q;  // no walk-cache start
+  logic          [     NUM_WALKERS-1:0][  NUM_HARTS-1:0] walk_harts_q;  // harts of the start point
 
   // SLOT DECISIONS
   logic          [       NUM_PORTS-1:0]                  slot_lookup;
@@ -227,11 +228,12 @@ module bg_miss_tracker
     assign lookup_hit[port] = lookup_answer[port] && rsp_hit && satp_live[port];
     assign lookup_miss[port] = lookup_answer[port] && !(rsp_hit && satp_live[port]);
 
-    // Walks with an equal key
+    // Walks with an equal key. A walk from a walk-cache entry serves only the harts of that entry.
     for (genvar walker = 0; walker < NUM_WALKERS; walker++) begin : g_key
       assign key_equal[port][walker] =
           (walk_vpn_q[walker] == slot_vaddr_q[port][VADDR_WIDTH-1:PAGE_OFFSET_WIDTH]) &&
-          (walk_satp_q[walker] == slot_satp_q[port]) && (walk_root_q[walker] || satp_live[port]);
+          (walk_satp_q[walker] == slot_satp_q[port]) && walk_harts_q[walker][HART] &&
+          (walk_root_q[walker] || satp_live[port]);
       assign key_match[port][walker] = key_equal[port][walker] && walk_active_q[walker];
       assign key_result[port][walker] = key_equal[port][walker] && result_ready[walker];
     end
@@ -433,16 +435,18 @@ module bg_miss_tracker
         walk_vpn_q[walker]  <= probe_vpn;
         walk_satp_q[walker] <= probe_satp;
         walk_root_q[walker] <= !wc_probe.hit;
+        walk_harts_q[walker] <= wc_probe.start_harts;
       end
     end
   end
 
   // INSTALL GATING
-  // A walk caches for every hart that runs under its satp when the leaf arrives, whether or not
-  // that hart has a request attached.
+  // A walk caches for every hart of its start point that runs under its satp when the leaf
+  // arrives, whether or not that hart has a request attached.
   for (genvar walker = 0; walker < NUM_WALKERS; walker++) begin : g_install_harts
     for (genvar hart = 0; hart < NUM_HARTS; hart++) begin : g_hart
-      assign install_harts[walker][hart] = satp[hart] == walk_satp_q[walker];
+      assign install_harts[walker][hart] = walk_harts_q[walker][hart] &&
+          (satp[hart] == walk_satp_q[walker]);
     end
   end
 

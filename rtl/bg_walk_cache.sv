@@ -129,6 +129,7 @@ module bg_walk_cache
         (|level2_hit) ? START_LEVEL_1 : START_LEVEL_ROOT;
     probe.start_ppn = probe.hit ? entry_q[probe_touch_index].ppn : '0;
     probe.start_global = probe.hit && entry_q[probe_touch_index].is_global;
+    probe.start_harts = probe.hit ? harts_q[probe_touch_index] : '1;
   end
 
   // INSTALL MERGE

@@ -12,6 +12,7 @@ interface bg_wc_probe_if;
   logic [LEVEL_WIDTH-1:0]      start_level;  // 1 on a level-2 hit, 0 on a level-1 hit
   logic [PPN_WIDTH-1:0]        start_ppn;
   logic                        start_global;
+  logic [NUM_HARTS-1:0]        start_harts;  // harts of the entry hit, every hart without a hit
 
   modport tracker(
       output valid,
@@ -21,7 +22,8 @@ interface bg_wc_probe_if;
       input hit,
       input start_level,
       input start_ppn,
-      input start_global
+      input start_global,
+      input start_harts
   );
 
   modport wc(
@@ -32,7 +34,8 @@ interface bg_wc_probe_if;
       output hit,
       output start_level,
       output start_ppn,
-      output start_global
+      output start_global,
+      output start_harts
   );
 
 endinterface

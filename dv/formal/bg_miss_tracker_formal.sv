@@ -36,6 +36,7 @@ module bg_miss_tracker_formal
     input logic  [LEVEL_WIDTH-1:0]                  wc_level,
     input logic  [  PPN_WIDTH-1:0]                  wc_ppn,
     input logic                                     wc_global,
+    input logic  [  NUM_HARTS-1:0]                  wc_harts,      // harts of the entry hit
     input logic  [  NUM_HARTS-1:0]                  accept,
     input logic                                     fence_finish
 );
@@ -128,6 +129,12 @@ module bg_miss_tracker_formal
   assign probe_bus.start_level  = wc_level;
   assign probe_bus.start_ppn    = wc_ppn;
   assign probe_bus.start_global = wc_global;
+  assign probe_bus.start_harts  = wc_hit ? wc_harts : '1;
+
+  // A hit is always an entry of the probing hart.
+  always_comb begin
+    if (wc_hit) assume (wc_harts[probe_bus.hart]);
+  end
 
   // WALKERS
   // A walk delivers its leaf once unless a fence overtakes it. Afterwards the walker stays

@@ -34,10 +34,14 @@ module bg_miss_tracker_checker
     input logic  [       NUM_WALKERS-1:0][         VPN_WIDTH-1:0] walk_vpn,
     input satp_t                                                  walk_satp     [NUM_WALKERS],
     input logic  [       NUM_WALKERS-1:0]                         walk_root,
+    input logic  [       NUM_WALKERS-1:0][         NUM_HARTS-1:0] walk_harts,
     input logic  [         NUM_PORTS-1:0]                         satp_live,
     input logic  [         NUM_PORTS-1:0]                         pend_satp_left,
     input logic  [         NUM_PORTS-1:0]                         lookup_hit,
     input logic                                                   probe_allowed,
+    input logic                                                   probe_hit,
+    input logic  [         NUM_HARTS-1:0]                         probe_harts,
+    input logic  [  HART_INDEX_WIDTH-1:0]                         probe_hart,
     input logic  [         VPN_WIDTH-1:0]                         probe_vpn,
     input satp_t                                                  probe_satp,
     input logic  [         NUM_HARTS-1:0]                         fence_accept,
@@ -56,6 +60,10 @@ module bg_miss_tracker_checker
   logic [  NUM_PORTS-1:0]      tied_start_busy;  // started while the own walker is busy
   logic [  NUM_PORTS-1:0]      left_cached;  // left slot served from a cached structure
   logic                        left_probe;
+  logic [NUM_WALKERS-1:0][NUM_HARTS-1:0] start_harts_q;  // harts of each walk's start point
+  logic [  NUM_PORTS-1:0]      foreign_walk;  // slot served by a walk outside its hart's entry
+  logic                        probe_foreign;
+  logic [NUM_WALKERS-1:0]      harts_lost;  // walk record differs from the probe's mask
 
   assign accept_any = |fence_accept;
 
@@ -81,16 +89,30 @@ module bg_miss_tracker_checker
     end
   end
 
+  // START POINTS
+  // Own record of the harts that each walk's start point was cached for, every hart for a walk
+  // from the root.
+  always_ff @(posedge clk) begin
+    for (int walker = 0; walker < NUM_WALKERS; walker++) begin
+      if (walk_start[walker]) begin
+        start_harts_q[walker] <= probe_hit ? probe_harts : '1;
+      end
+    end
+  end
+
   // NO SECOND WALK FOR ONE KEY
-  // A slot whose hart has left its satp may start from the root beside a walk of its key that
-  // started from the walk cache, and only then.
+  // A second walk of a key may start only for a slot of a hart outside the harts of the first
+  // walk's walk-cache entry, or for a slot whose hart has left its satp beside a walk that
+  // started from the walk cache.
   always_comb begin
     start_duplicate = 1'b0;
     for (int walker = 0; walker < NUM_WALKERS; walker++) begin
-      if ((|walk_start) && (walk_active[walker] || walk_held[walker]) &&
-          (walk_vpn[walker] == probe_vpn) && (walk_satp[walker] == probe_satp) &&
-          (walk_root[walker] || ((slot_lookup & satp_live) != '0))) begin
-        start_duplicate = 1'b1;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if ((|walk_start) && slot_lookup[port] && (walk_active[walker] || walk_held[walker]) &&
+            (walk_vpn[walker] == probe_vpn) && (walk_satp[walker] == probe_satp) &&
+            start_harts_q[walker][port/2] && (walk_root[walker] || satp_live[port])) begin
+          start_duplicate = 1'b1;
+        end
       end
     end
   end
@@ -111,6 +133,21 @@ module bg_miss_tracker_checker
           (!satp_live[port] && take_now[port] && !walk_root[result_walker[port]]);
     end
     left_probe = probe_allowed && ((slot_lookup & satp_live) == '0);
+  end
+
+  // WALKS FROM ANOTHER HART'S WALK-CACHE ENTRY
+  // A slot never joins or takes a walk whose start point was not cached for its hart, and a
+  // probe hit is always an entry of the probing hart.
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      foreign_walk[port] = (join_now[port] && !start_harts_q[match_walker[port]][port/2]) ||
+          (take_now[port] && !start_harts_q[result_walker[port]][port/2]);
+    end
+    probe_foreign = probe_allowed && probe_hit && !probe_harts[probe_hart];
+    for (int walker = 0; walker < NUM_WALKERS; walker++) begin
+      harts_lost[walker] = (walk_active[walker] || walk_held[walker]) &&
+          (walk_harts[walker] != start_harts_q[walker]);
+    end
   end
 
   // ONE RESULT PER LOOKUP
@@ -201,6 +238,8 @@ module bg_miss_tracker_checker
       assert (tied_start_busy == '0);
       assert (left_cached == '0);
       assert (!left_probe);
+      assert (foreign_walk == '0);
+      assert (harts_lost == '0);
       for (int port = 0; port < NUM_PORTS; port++) begin
         assert (!slot_attached[port] || walk_active[slot_walker[port]]);
         assert (!slot_attached[port] || walk_busy[slot_walker[port]]);
@@ -246,6 +285,12 @@ module bg_miss_tracker_checker
 
   a_left_probe :
   assert property (@(posedge clk) disable iff (!rst_n || ($time == 0)) !left_probe);
+
+  a_probe_own_entry :
+  assert property (@(posedge clk) disable iff (!rst_n || ($time == 0)) !probe_foreign);
+
+  a_walk_record_harts :
+  assert property (@(posedge clk) disable iff (!rst_n || ($time == 0)) harts_lost == '0);
 
   a_walk_record_busy :
   assert property (@(posedge clk) disable iff (!rst_n || ($time == 0)) (walk_active & ~walk_busy) == '0);
@@ -337,6 +382,9 @@ module bg_miss_tracker_checker
 
     a_left_uncached :
     assert property (@(posedge clk) disable iff (!rst_n || ($time == 0)) !left_cached[port]);
+
+    a_own_start_point :
+    assert property (@(posedge clk) disable iff (!rst_n || ($time == 0)) !foreign_walk[port]);
   end
 
 `endif
