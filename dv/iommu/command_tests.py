@@ -183,6 +183,17 @@ class ControlTest(DeviceSetup):
         await self.enable()
         await env.write_register(iommu.REG_IRQ_ENABLE, iommu.IRQ_CMD_DONE)
 
+    async def write_context(self, device: int, context: int, high_only: bool = False) -> int:
+        """Write a context and return the cycle in which it takes effect."""
+        env = self.env
+        if not high_only:
+            await env.write_register(iommu.device_register(device, iommu.DEV_CTX_LO),
+                                     context & 0xFFFF_FFFF)
+        await env.write_register(iommu.device_register(device, iommu.DEV_CTX_HI), context >> 32)
+        return max(access.done for access in self.watch.accesses
+                   if access.write and
+                   access.address == iommu.device_register(device, iommu.DEV_CTX_HI))
+
     def leaf(self, device: int, page: int) -> int:
         return self.env.tables.pte_address(self.pscids[device], page, 0, create=False)
 
@@ -869,17 +880,6 @@ class ContextReturnTest(ControlTest):
         self.error(f"{DEVICE_LABELS[device]}: walk of the held read not seen")
         return []
 
-    async def write_context(self, device: int, context: int, high_only: bool = False) -> int:
-        """Write a context and return the cycle in which it takes effect."""
-        env = self.env
-        if not high_only:
-            await env.write_register(iommu.device_register(device, iommu.DEV_CTX_LO),
-                                     context & 0xFFFF_FFFF)
-        await env.write_register(iommu.device_register(device, iommu.DEV_CTX_HI), context >> 32)
-        return max(access.done for access in self.watch.accesses
-                   if access.write and
-                   access.address == iommu.device_register(device, iommu.DEV_CTX_HI))
-
     async def held_case(self, device: int):
         settings = self.settings
         env = self.env
@@ -986,3 +986,231 @@ class ContextReturnTest(ControlTest):
             await self.held_case(device)
         await env.wait_idle(settings["limit"])
         await self.check_fault_queue_empty("context return")
+
+
+# CROSS-DEVICE WALK CACHE
+@pyuvm.test(timeout_time=TIMEOUT_MS * 2, timeout_unit="ms")
+class CrossDeviceWalkCacheTest(ControlTest):
+    """The display must never get a translation from a walk that started at the camera's
+    walk-cache entry.
+
+    Both devices run PSCID 0x44, the display over root one and the camera over root two. The
+    camera reads page Q, so root two's pointers of the 2 MiB region of Q and P are cached for
+    the camera alone. The camera then moves to root one and, before the command that follows,
+    reads P, and the display reads P `offset` cycles later and once more after its first read
+    is answered. The display never ran root two, so both of its reads must go to root one's
+    frame, while the camera may get either.
+    """
+
+    OFFSETS = range(32)                 # display's read of P after the camera's
+    SEED = 61
+    PTE_LATENCY = (20, 20)
+    LIMIT = 3000
+    PSCID = 0x44
+    ROOT_KEYS = {"one": 21, "two": 22}  # table builder keys, not PSCIDs
+    Q_PAGE = 3
+    P_PAGE = 9
+    SECOND_READ = 0x40
+
+    def build_phase(self):
+        super().build_phase()
+        self.windows = []               # [context write, command write, old settings]
+
+    def allow_old_context(self):
+        """Widen the model for the camera alone. A device whose context changed may still
+        translate under its old context until the command that follows the change, so the
+        camera's reads in that window may also use its old settings."""
+        registers = self.env.model.devices[CAMERA]
+        exact = registers.candidates
+
+        def candidates(cycle: int):
+            settings = exact(cycle)
+            for start, end, old in self.windows:
+                if start < cycle and (end is None or cycle < end) and old not in settings:
+                    settings = settings + [old]
+            return settings
+
+        registers.candidates = candidates
+
+    def root_of(self, paddr: Optional[int]) -> Optional[str]:
+        for root, frame in self.p_frames.items():
+            if paddr is not None and paddr >> 12 == frame >> 12:
+                return root
+        return None
+
+    def frame_name(self, paddr: Optional[int]) -> str:
+        if paddr is None:
+            return "never issued"
+        root = self.root_of(paddr)
+        return "neither root's frame" if root is None else f"root {root}'s frame"
+
+    def walk_reads(self, arid: int, first: int, last: int) -> List[int]:
+        return [address & ~0x7 for cycle, ident, address in self.env.pte_reads
+                if ident == arid and first <= cycle <= last]
+
+    def leaf_beat(self, arid: int, leaf: int, after: int) -> Optional[int]:
+        """Cycle of the R beat of the first read of `leaf` on `arid` after `after`."""
+        reads = [cycle for cycle, ident, address in self.env.pte_reads
+                 if ident == arid and cycle >= after and address & ~0x7 == leaf]
+        if not reads:
+            return None
+        beats = [cycle for cycle, rid in self.watch.pte_beats if rid == arid and cycle > reads[0]]
+        return beats[0] if beats else None
+
+    def allowed(self, txn: iommu.Transaction) -> List[int]:
+        seen_at = txn.presented if txn.presented is not None else self.env.cycle
+        return [outcome.value for outcome, _ in self.env.model.outcomes(txn, seen_at)
+                if not outcome.error]
+
+    async def body(self):
+        env = self.env
+        tables = env.tables
+        await self.setup_control(self.SEED, 1, self.PTE_LATENCY)
+        self.allow_old_context()
+
+        # Two roots of one PSCID over one 2 MiB region
+        region = self.layout.region()
+        self.q_vaddr = region + self.Q_PAGE * FRAME
+        self.p_vaddr = region + self.P_PAGE * FRAME
+        self.contexts_by_root = {}
+        self.p_frames = {}
+        before = set(tables.words)
+        for root, key in self.ROOT_KEYS.items():
+            tables.context(key)
+            self.contexts_by_root[root] = sv39.satp_value(sv39.SATP_MODE_SV39, self.PSCID,
+                                                          tables.roots[key] >> 12)
+            tables.map(key, self.q_vaddr, self.layout.frames(1))
+            self.p_frames[root] = self.layout.frames(1)
+            tables.map(key, self.p_vaddr, self.p_frames[root])
+        for address, value in tables.words.items():
+            if address not in before:
+                env.write_pte(address, value)
+        key_two = self.ROOT_KEYS["two"]
+        self.pointers_two = {tables.pte_address(key_two, self.p_vaddr, level, create=False)
+                             for level in (2, 1)}
+        self.leaves = {root: tables.pte_address(key, self.p_vaddr, 0, create=False)
+                       for root, key in self.ROOT_KEYS.items()}
+        metric("cross_device_p_frames", ",".join(f"{root} {frame:#x}"
+                                                  for root, frame in self.p_frames.items()))
+
+        self.counts = {name: 0 for name in (
+            "cases", "walk_cache_walks", "overlapped", "display_walks", "display_root_one",
+            "display_root_two", "display_second_root_two", "camera_root_one",
+            "camera_root_two", "failing_cases")}
+        self.outcomes = []
+        for offset in self.OFFSETS:
+            await self.cross(offset)
+
+        await env.wait_idle(self.LIMIT)
+        await self.check_fault_queue_empty("cross-device walk cache")
+        for name, value in self.counts.items():
+            metric(f"cross_device_{name}", value)
+        metric("cross_device_display_frames", ",".join(self.outcomes))
+        if self.counts["walk_cache_walks"] * 2 <= len(self.OFFSETS):
+            self.error(f"stimulus: the camera's read of P walked from its cached root two "
+                       f"pointers in {self.counts['walk_cache_walks']} of "
+                       f"{len(self.OFFSETS)} cases, so the walk cache was rarely exercised")
+        if not self.counts["overlapped"]:
+            self.error("stimulus: the display's read of P never came while the camera's walk "
+                       "of P was in flight, so no join was possible")
+
+    async def cross(self, offset: int):
+        env = self.env
+        label = f"offset {offset}"
+        context_one = self.contexts_by_root["one"]
+        context_two = self.contexts_by_root["two"]
+
+        # Clean start, display on root one and camera on root two
+        await self.write_context(DISPLAY, context_one)
+        await self.write_context(CAMERA, context_two)
+        run = await self.start_command("global")
+        if await self.finish_command(run, self.LIMIT) is None:
+            return
+
+        # The camera caches root two's pointers of the region
+        warm_start = env.cycle
+        warm = await env.wait_for(issue(env, CAMERA, False, self.q_vaddr), self.LIMIT)
+        if warm is None:
+            return
+        missing = self.pointers_two - set(self.walk_reads(CAMERA, warm_start, warm.completed))
+        if missing:
+            self.error(f"{label}: stimulus: the camera's read of Q did not read root two's "
+                       f"pointers {sorted(hex(address) for address in missing)}")
+
+        # The camera moves to root one, with the command still to come
+        old_settings = env.model.devices[CAMERA].current()
+        switched = await self.write_context(CAMERA, context_one)
+        window = [switched, None, old_settings]
+        self.windows.append(window)
+
+        # The camera reads P, and the display reads it `offset` cycles later
+        camera = issue(env, CAMERA, False, self.p_vaddr)
+        await env.wait_cycles(offset)
+        display = issue(env, DISPLAY, False, self.p_vaddr)
+        display_txn = await env.wait_for(display, self.LIMIT)
+        second = issue(env, DISPLAY, False, self.p_vaddr + self.SECOND_READ)
+        second_txn = await env.wait_for(second, self.LIMIT)
+        camera_txn = await env.wait_for(camera, self.LIMIT)
+
+        # The command that follows the context change
+        run = await self.start_command("pscid", pscid=self.PSCID)
+        window[1] = run.written
+        await self.finish_command(run, self.LIMIT)
+        if display_txn is None or second_txn is None or camera_txn is None:
+            return
+        self.counts["cases"] += 1
+
+        # Stimulus as intended
+        if camera_txn.accept <= switched or display_txn.accept - camera_txn.accept != offset:
+            self.error(f"{label}: stimulus: the camera's read of P was accepted in cycle "
+                       f"{camera_txn.accept} after the switch in cycle {switched}, and the "
+                       f"display's in cycle {display_txn.accept}, {offset} cycles later intended")
+        camera_reads = set(self.walk_reads(CAMERA, camera_txn.accept, camera_txn.completed))
+        if self.leaves["two"] in camera_reads and not camera_reads & self.pointers_two:
+            camera_walk = "walked from its cached root two pointers"
+            self.counts["walk_cache_walks"] += 1
+        elif self.leaves["one"] in camera_reads:
+            camera_walk = "walked root one"
+        else:
+            camera_walk = "read no leaf of P"
+        leaf_end = self.leaf_beat(CAMERA, self.leaves["two"], camera_txn.accept)
+        if leaf_end is not None and display_txn.accept < leaf_end:
+            self.counts["overlapped"] += 1
+        display_reads = self.walk_reads(DISPLAY, display_txn.accept, display_txn.presented or
+                                        env.cycle)
+        if self.leaves["one"] in display_reads:
+            self.counts["display_walks"] += 1
+
+        # Camera from either root
+        camera_root = self.root_of(camera_txn.downstream_addr)
+        camera_frame = self.frame_name(camera_txn.downstream_addr)
+        if camera_root is None:
+            self.error(f"{label}: the camera's read of P went to {camera_frame}, root one's "
+                       f"or root two's expected")
+        else:
+            self.counts[f"camera_root_{camera_root}"] += 1
+
+        # Display strictly from root one, as the model gives under its context
+        failures = []
+        for name, txn in (("first", display_txn), ("second", second_txn)):
+            allowed = self.allowed(txn)
+            seen = txn.downstream_addr
+            root = self.root_of(seen)
+            frame = self.frame_name(seen)
+            if name == "first":
+                self.outcomes.append(f"{offset}:{root or 'none'}")
+                if root is not None:
+                    self.counts[f"display_root_{root}"] += 1
+            elif root == "two":
+                self.counts["display_second_root_two"] += 1
+            if seen is None or seen not in allowed:
+                seen_text = "never issued" if seen is None else f"issued to {seen:#x} ({frame})"
+                failures.append(f"{name} read of {txn.addr:#x} accepted in cycle {txn.accept} "
+                                f"{seen_text}, model allows "
+                                f"{[hex(value) for value in allowed]}")
+        if failures:
+            self.counts["failing_cases"] += 1
+            self.error(f"{label}: camera moved from root two to root one in cycle {switched} "
+                       f"with no command, its read of P accepted in cycle {camera_txn.accept} "
+                       f"{camera_walk} (leaf beat in cycle {leaf_end}) and went to "
+                       f"{camera_frame}, display on root one: " + "; ".join(failures))

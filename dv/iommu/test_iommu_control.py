@@ -14,6 +14,7 @@ COMMAND_TESTS = [
     "RemapTest",
     "OrderingCounterexampleTest",
     "ContextReturnTest",
+    "CrossDeviceWalkCacheTest",
 ]
 
 
