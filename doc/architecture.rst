@@ -107,18 +107,23 @@ bit that is set in any cycle in which the hart's satp differs from the captured 
 hart that writes the captured satp back compares equal again while the shared TLB and the walk
 cache may hold another table's entries under that ASID. Such a slot's walk starts from the
 captured root, and it joins or takes only a walk with an equal key that also started from the
-root. Each walker's record keeps that flag. On a miss the slot compares its key (VPN, satp
-MODE, ASID and root PPN) with the record of each walker, from registers and the hart's live
-satp. A record stays valid from the walk's start until the walk's leaf has been written into
-the shared TLB, or until a fence is accepted.
+root. Each walker's record keeps that flag, and the hart mask that the walk-cache probe
+returned with the walk's start point (the hit entry's mask, or both harts for a walk from the
+root). Another hart's pointers under the same ASID may come from another root, so a walk from
+a walk-cache entry serves only the harts of that entry. On a miss the slot compares its key
+(VPN, satp MODE, ASID and root PPN) with the record of each walker, from registers and the
+hart's live satp. A record matches when the keys are equal, the slot's hart is in its mask
+and, for a slot whose hart has left its satp, the walk started from the root. A record stays
+valid from the walk's start until the walk's leaf has been written into the shared TLB, or
+until a fence is accepted.
 
-- A walk with an equal key that is still in flight is joined.
-- A walk with an equal key that ends in this cycle (its last R beat arrives), or whose leaf
+- A matching walk that is still in flight is joined.
+- A matching walk that ends in this cycle (its last R beat arrives), or whose leaf
   waits for its shared-TLB write, gives its result to the slot at once. The walker holds that
   leaf and stays busy until the write, so the record cannot be overwritten by a new walk.
 - Otherwise the slot starts a walk on a free walker, if no older waiting slot needs it and no
   fence is running.
-- Otherwise the slot waits. It joins or takes a result as soon as one with its key appears,
+- Otherwise the slot waits. It joins or takes a result as soon as a matching one appears,
   and it looks the shared TLB up again only once a walker is kept for it.
 
 The miss tracker's ``WALKER_PER_HART`` parameter ties walker ``d`` to the two ports of hart
@@ -126,24 +131,26 @@ The miss tracker's ``WALKER_PER_HART`` parameter ties walker ``d`` to the two po
 with one walker per hart, and elaboration stops with an error otherwise. With it set, a slot
 starts a walk only on its own hart's walker and only when that walker is free, and a waiting
 slot counts only the waiting slots of its own hart ahead of it. A slot still joins or takes
-the result of a walk with an equal key on either walker. Two misses of different pages on one
+the result of a matching walk on either walker. Two misses of different pages on one
 hart are then walked one after the other. ``bg_tlb_top`` leaves the parameter clear, and the
 allocation above is unchanged.
 
 A waiting slot goes back to the lookup only when it is sure to start a walk, join one or take
 a result there, so a request makes at most two lookups between two fence acceptances. The
 same rules mean that no second walk of a key starts while a walk of that key is in flight or
-its leaf waits for its write, which matters most when both harts run one process. The one
-exception is a slot whose hart has left its satp, which starts from the root beside a walk of
-its key that started from the walk cache. When a walk
+its leaf waits for its write, which matters most when both harts run one process. The
+exceptions are a slot of a hart outside the record's mask, which starts from its own
+walk-cache entry or the root, and a slot whose hart has left its satp, which starts from the
+root. Both run beside a walk of their key that started from the walk cache. When a walk
 ends, every attached slot gets the leaf with its own permission check, its micro-TLB is
 offered a refill, and the walker holds one shared-TLB install.
 
-A walk installs into the shared TLB and the walk cache for every hart whose live satp equals
-the walk's satp, sampled in the cycle of the leaf's R beat for the shared TLB and in the cycle
-after a non-leaf PTE's R beat for the walk cache. A request replayed after a fence
-under an old satp therefore never leaves the old address space's page under a reused ASID,
-and two harts that run one process share each other's walks.
+A walk installs into the shared TLB and the walk cache for every hart in its record's mask
+whose live satp equals the walk's satp, sampled in the cycle of the leaf's R beat for the
+shared TLB and in the cycle after a non-leaf PTE's R beat for the walk cache. A request
+replayed after a fence under an old satp therefore never leaves the old address space's page
+under a reused ASID, and two harts that run one process share each other's walks from the
+root and from walk-cache entries held for both.
 
 A walker issues one single-beat read per level with ARID equal to its index. When both walkers
 want the AR channel in one cycle, the older walk goes first. R data is checked in the cycle it

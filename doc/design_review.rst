@@ -247,7 +247,7 @@ satp departure repair
 The repair that keeps a request whose hart has left its satp off cached translations, even
 after the hart writes that satp back, was reviewed in the same way by a reviewer who read the
 requirements, the plan, the interface note and the microarchitecture note. Rows D2 to D4 were
-fixed in the notes. Row D1 is not repaired and stands in the README's known issues.
+fixed in the notes, and row D1 in the miss tracker and the notes.
 
 .. list-table::
    :header-rows: 1
@@ -264,15 +264,19 @@ fixed in the notes. Row D1 is not repaired and stands in the README's known issu
        its walk starts from R2's pointer. Hart 0's request for P joins that walk by its equal
        key and gets R2's frame, which is also cached for hart 0.
      - serious
-     - None yet. The walker's record would keep the hart mask of the walk-cache entry that
-       its walk started from, and only those harts would join, take or be installed for.
-     - ``CrossHartWalkCacheTest``, a known failure
+     - Each walker's record keeps the hart mask of the walk-cache entry that its walk started
+       from (every hart for a walk from the root), and only those harts join the walk, take
+       its result or are installed for.
+     - ``CrossHartWalkCacheTest`` (both builds), ``CrossDeviceWalkCacheTest`` (IOMMU, display
+       and camera), miss-tracker checker ``a_own_start_point``, ``a_probe_own_entry`` and the
+       widened ``a_no_duplicate_walk``
    * - D2
      - A slot whose hart left its satp starts a root walk beside a walk of its key that
        started from the walk cache, which the notes' rule of one walk per key forbids.
      - moderate
      - The interface, the microarchitecture note and the ordering note state the exception,
-       and the checker allows exactly that case.
+       and the checker allows a second walk of a key only in that case and for a hart outside
+       the first walk's start entry (row D1).
      - ``SatpReturnTest`` (large build), the walk counter of every top-level test
    * - D3
      - The latency row for four ports missing together promises 70 cycles to a request that

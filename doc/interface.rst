@@ -209,17 +209,20 @@ as the privileged specification allows. No lookup of any cached structure finds 
 entries for one page.
 
 ASIDs are local to a hart, as in the privileged specification. A walk runs under one satp (the
-satp captured with the request that started it), and it caches its leaf for exactly the harts
-whose live ``satp`` equals that satp in the cycle of the leaf's R beat. Each non-leaf PTE is
-cached for the harts whose live ``satp`` equals it in the cycle after that PTE's R beat. A
-cached translation is used only by the harts it was cached for, or by a hart whose own walk
-later read an identical translation. The two harts may therefore use one ASID for different
-address spaces, and two harts that run under one satp share every translation either of them
-walks. A global translation read by both harts' walks is identical whatever ASID each hart runs
-under. Once a request's hart has changed satp since the transfer, the request uses no
-shared-TLB entry, probes no walk-cache entry and joins or takes only a walk that started from
-the root, even after the hart has written the captured satp back. A walk that the request
-joined or started before the change still answers it (see Misses).
+satp captured with the request that started it), and it caches its leaf for the harts whose
+live ``satp`` equals that satp in the cycle of the leaf's R beat. Each non-leaf PTE that it
+reads is cached for the harts whose live ``satp`` equals that satp in the cycle after that
+PTE's R beat. A walk that starts from a walk-cache entry caches its leaf and its PTEs only for
+those of these harts that the entry was cached for when the walk started. A cached translation
+is used only by the harts it was cached for, or by a hart whose own walk later read an
+identical translation. The two harts may therefore use one ASID for different address spaces,
+and two harts that run under one satp share every translation that either of them walks from
+the root or from a walk-cache entry cached for both. A global translation read by both harts'
+walks is identical whatever ASID each hart runs under. Once a request's hart has changed satp
+since the transfer, the request uses no shared-TLB entry, probes no walk-cache entry and joins
+or takes only a walk that started from the root, even after the hart has written the captured
+satp back. A walk that the request joined or started before the change still answers it (see
+Misses).
 
 A satp write on one hart takes effect for that hart's requests transferred from the next
 cycle on. It is not acknowledged and it orders nothing else. Software issues SFENCE.VMA after
@@ -230,17 +233,20 @@ Misses
 
 A request that misses its micro-TLB looks up the shared TLB. If that misses too, it is
 translated by a walk. Requests with equal keys (the same 4 KiB virtual page and the same
-captured satp) share one walk. A request whose lookup misses while a walk with its key is in
-flight joins that walk. It also takes that walk's result directly, without a walk of its own,
-if its lookup misses in the cycle of the walk's last R beat or at any time after it until the
-walk's leaf is written into the shared TLB. The leaf is written at most 12 cycles after that
-R beat, unless a fence is accepted first, which drops it. So no walk of a page under a satp
-starts while a walk of that page under that satp is in flight, or has ended with a leaf that is
-cached for some hart and not yet written. The one exception is a request whose hart has changed
-satp since its transfer. It joins or takes the result only of a walk that started from the
-root, so its own walk may run beside a walk of its key that started from a walk-cache entry. A
-walk that ended in a fault, or that caches its leaf for no hart, leaves nothing, and the next
-miss on its key walks again.
+captured satp) share one walk, except that a walk that started from a walk-cache entry is
+shared only by requests of the harts that the entry was cached for when the walk started. A
+request whose lookup misses while a walk it may share is in flight joins that walk. It also
+takes that walk's result directly, without a walk of its own, if its lookup misses in the cycle
+of the walk's last R beat or at any time after it until the walk's leaf is written into the
+shared TLB. The leaf is written at most 12 cycles after that R beat, unless a fence is accepted
+first, which drops it. So no walk of a page under a satp starts while a walk of that page under
+that satp is in flight, or has ended with a leaf that is cached for some hart and not yet
+written. The exceptions are a request of a hart that the walk's starting walk-cache entry was
+not cached for, and a request whose hart has changed satp since its transfer, which joins or
+takes the result only of a walk that started from the root. Either request's own walk may
+therefore run beside a walk of its key that started from a walk-cache entry. A walk that ended
+in a fault, or that caches its leaf for no hart, leaves nothing, and the next miss on its key
+walks again.
 
 Each request looks up the shared TLB at most twice between two fence acceptances, where an
 acceptance is a cycle in which one or both harts' fences are accepted. A lookup granted in the
@@ -426,11 +432,14 @@ Case                                            Outcome
 several ports look up the shared TLB in one     The shared TLB serves one lookup per cycle,
 cycle                                           round-robin over the ports (see Latency).
 two ports miss the same page                    Their order is free. Identical misses under
-                                                equal satp share one walk (see Misses).
+                                                equal satp share one walk, but a walk from a
+                                                walk-cache entry only among the harts of that
+                                                entry (see Misses).
 a miss meets the end of a walk of its page      It takes that walk's result, and no second
-                                                walk starts, unless the miss's hart has
-                                                changed satp and the walk started from the
-                                                walk cache (see Misses).
+                                                walk starts, unless the walk started from the
+                                                walk cache and the miss's hart has changed
+                                                satp or is not among the harts of the entry
+                                                (see Misses).
 two harts miss one page under different satp    They never share a walk. Each gets its own
                                                 hart's translation.
 hart changes satp while its miss is in flight   The request is answered under the satp

@@ -137,10 +137,13 @@ page fault                          12              13              15
 =================================== =============== =============== ================
 
 PSCIDs are local to a device, as ASIDs are local to a hart in the TLB block. A translation is
-cached for the devices whose context equals the context of the walk that read it, so the
-display and the camera share every translation when they run under one context, and may use
-one PSCID for different address spaces. A driver that reuses a PSCID of a device for another
-address space issues a command for it first.
+cached for the devices whose context equals the context of the walk that read it. A walk that
+starts from a walk-cache entry caches only for the devices of that entry, and only
+transactions of those devices share that walk. The display and the camera may therefore use
+one PSCID for different address spaces, and under one context they share every translation
+that either of them walks from the root or from a walk-cache entry cached for both. A driver
+that reuses a PSCID of a device for another address space invalidates it with a command (see
+Mode and context changes).
 
 Mode and context changes
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -233,6 +233,12 @@ settings in ``dv/tests/cases/iommu_control.json``.
        queue while the device switches to B (its PSCID over another root), writes the page
        under B and returns to A with no command, then sent back by an address command on
        another page. It must still issue to A's frame.
+   * - ``CrossDeviceWalkCacheTest``
+     - the display runs PSCID 0x44 over root one and the camera over root two. The camera
+       reads Q, so root two's pointers of the region are cached for it alone, then moves to
+       root one and, before the command that follows, reads P. The display reads P 0 to 31
+       cycles later and again after that read is answered. Both display reads must issue to
+       root one's frame, and the camera's to either root's.
    * - ``QChannelTest``
      - requests with a read open, a W beat owed, a walk in flight and a command running
        (deny), and idle (accept), wake with fresh PTE reads, registers and records kept

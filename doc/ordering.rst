@@ -313,8 +313,9 @@ Each counterexample below is also a test of the RTL.
      - A second walk of the key starts while the first one's leaf waits. The
        offer window is required.
      - ``miss_tracker`` checker (no start for a live or held key, apart from a
-       root start of a slot whose hart left its satp beside a walk of its key
-       from the walk cache), walk counts of ``RandomTrafficTest``
+       start of a slot whose hart is outside the walk's start entry, or a root
+       start of a slot whose hart left its satp, beside a walk of its key from
+       the walk cache), walk counts of ``RandomTrafficTest``
    * - Waiting slot retries without a walker kept for its lookup
      - pipeline
      - A newer miss takes the only walker during the retry, and the request

@@ -384,8 +384,10 @@ The properties fall into four groups:
      - ``bg_miss_tracker``
      - 2 walkers, shared TLB and ports abstract
      - slot attachment, one fill per grant, a started walk carries its slot, no second walk
-       for one key (apart from the root walk of a slot whose hart left its satp), no cached
-       translation for such a slot, a result taken only when ready
+       for one key (apart from the walk of a slot whose hart is outside the first walk's start
+       entry, or the root walk of a slot whose hart left its satp), no cached translation for
+       such a slot, no join or take outside the start entry's harts, a result taken only when
+       ready
      - prove, abc pdr
      - unbounded
      - PASS, 8 s
