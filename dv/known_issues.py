@@ -7,8 +7,6 @@ MAINTENANCE = "the L2's maintenance unit is not built, so a flush all never comp
 Q_CHANNEL = ("the L2 answers a Q-Channel request two cycles after its ports close, not one, and "
              "the I/O port, which is not built, neither raises qactive nor takes a transfer")
 IO_PORT = "the L2's I/O port is not built, so no I/O transfer is taken after reset"
-CROSS_HART_JOIN = ("a request joins a walk that started from another hart's walk-cache entry, "
-                   "so it gets a translation cached for that hart only")
 
 KNOWN_FAILURES = {
     ("l2_control_tests", "RegisterMapTest", "build"): MAINTENANCE,
@@ -17,8 +15,6 @@ KNOWN_FAILURES = {
     ("l2_control_tests", "QChannelTest", "stress"): Q_CHANNEL,
     ("l2_control_tests", "ResetOpenTest", "build"): IO_PORT,
     ("l2_control_tests", "ResetOpenTest", "stress"): IO_PORT,
-    ("satp_tests", "CrossHartWalkCacheTest", "small"): CROSS_HART_JOIN,
-    ("satp_tests", "CrossHartWalkCacheTest", "large"): CROSS_HART_JOIN,
 }
 
 

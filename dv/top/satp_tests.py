@@ -628,29 +628,39 @@ class SatpReturnTest(FenceBase):
 
 
 # CROSS-HART WALK CACHE
-CROSS_ASID = 12
-CROSS_PAGE = 0x23456000
-CROSS_NEIGHBOUR = 0x23457000         # same 2 MiB region as CROSS_PAGE
-CROSS_FRAMES = {"one": {CROSS_PAGE: 0x331, CROSS_NEIGHBOUR: 0x332},
-                "two": {CROSS_PAGE: 0x441, CROSS_NEIGHBOUR: 0x442}}
+CROSS_ASID = 0x33
+PAGE_Q = 0x40601000
+PAGE_P = 0x40605000                  # same 2 MiB region as PAGE_Q
+CROSS_FRAMES = {"R1": {PAGE_Q: 0x11001, PAGE_P: 0x11000},
+                "R2": {PAGE_Q: 0x22001, PAGE_P: 0x22000}}
+CROSS_GROUPS = {FETCH_PORT_1: "fetch", DATA_PORT_1: "data"}
 
 
 @pyuvm.test(timeout_time=TIMEOUT_MS * 2, timeout_unit="ms")
 class CrossHartWalkCacheTest(FenceBase):
     """A hart must not share a walk that started from another hart's walk-cache entry.
 
-    Hart 0 runs root one and hart 1 root two, both under one ASID. Port 3 reads page N under
-    root two, so the pointers of N's 2 MiB region are cached for hart 1. Hart 1 then writes
-    root one without a fence and reads V on port 3, and port 1 reads V a few cycles later.
-    Hart 0 never ran root two, so port 1 and a later fetch of V on port 0 must get root one's
-    frame, while port 3 may get either.
+    Hart 0 runs root R1 and hart 1 root R2, both under one ASID. Port 3 reads Q, so R2's
+    pointers of the 2 MiB region of Q and P are cached for hart 1. Hart 1 then writes R1's
+    satp without a fence and reads P, on port 2 in the first group and on port 3 in the
+    second, and port 1 reads P a set number of cycles later or after hart 1's answer. Port 0
+    reads P once port 1 is answered, and hart 1 fences the ASID last. Hart 0 never ran R2,
+    so ports 1 and 0 must get R1's frame, while hart 1 may get either root's.
     """
 
-    OFFSETS = range(7)                   # port 1's request after port 3's
-    LEAD = 4                             # port 3's request after the satp write
+    SATP_DELAY = 10                      # hart 1's satp write after Q's response
+    READ_DELAY = 3                       # hart 1's read of P after the satp write
+    DELAYS = {FETCH_PORT_1: (*range(1, 31), None),     # None: after hart 1's answer
+              DATA_PORT_1: tuple(range(7))}
 
     def frame(self, root, vaddr):
         return (CROSS_FRAMES[root][vaddr] << 12) | (vaddr & PAGE_OFFSET)
+
+    def root_of(self, paddr):
+        for root in CROSS_FRAMES:
+            if paddr == self.frame(root, PAGE_P):
+                return root
+        return "neither"
 
     async def body(self):
         env = self.env
@@ -660,113 +670,178 @@ class CrossHartWalkCacheTest(FenceBase):
         # TWO ROOTS OF ONE ASID
         self.tables = Tables()
         self.roots = {}
-        for root in ("one", "two"):
+        for root, frames in CROSS_FRAMES.items():
             self.roots[root] = self.tables.space(CROSS_ASID)
-            for vaddr, ppn in CROSS_FRAMES[root].items():
+            for vaddr, ppn in frames.items():
                 self.tables.map(self.roots[root], vaddr, ppn)
-        await self.begin(self.tables.words, [self.roots["one"], self.roots["two"]])
+        self.start_satp = [self.roots["R1"], self.roots["R2"]]
+        await self.begin(self.tables.words, self.start_satp)
 
         self.counts = Counter()
-        for offset in self.OFFSETS:
-            await self.cross(offset)
+        self.failed = {port: [] for port in self.DELAYS}
+        for port, delays in self.DELAYS.items():
+            for delay in delays:
+                if not await self.cross(port, delay):
+                    self.failed[port].append(delay)
 
-        metric("cross_hart.cases", len(self.OFFSETS))
+        # RESULTS
+        for port, delays in self.DELAYS.items():
+            group = CROSS_GROUPS[port]
+            failed = self.failed[port]
+            metric(f"cross_hart.{group}.cases", len(delays))
+            metric(f"cross_hart.{group}.failed", len(failed))
+            metric(f"cross_hart.{group}.failed_delays",
+                   ",".join("answer" if delay is None else str(delay) for delay in failed)
+                   or "none")
+            if not self.counts[f"{group}.walk_cache_walks"]:
+                sb.error(f"port {port}'s walk of P never started from hart 1's walk-cache "
+                         f"entry of R2, so the shared walk was never exercised")
+            if not self.counts[f"{group}.overlapped"]:
+                sb.error(f"port 1's read of P never came while port {port}'s walk of P was in "
+                         f"flight, so no join was possible")
         for name, value in sorted(self.counts.items()):
             metric(f"cross_hart.{name}", value)
-        if not self.counts["overlapped"]:
-            sb.error("port 1's request never missed while port 3's walk of V was in flight, "
-                     "so no join was possible")
 
-    async def cross(self, offset):
+    async def cross(self, port, delay):
         env = self.env
         sb = env.scoreboard
-        root_one = self.roots["one"]
-        root_two = self.roots["two"]
-        label = f"port 1 reads V {offset} cycles after port 3"
-        await self.restart([root_one, root_two])
+        group = CROSS_GROUPS[port]
+        root_one = self.roots["R1"]
+        root_two = self.roots["R2"]
+        when = f"after port {port}'s answer" if delay is None else \
+            f"{delay} cycles after port {port}"
+        label = (f"port {port} reads P {self.READ_DELAY} cycles after hart 1's satp write, "
+                 f"port 1 reads P {when}")
+        await self.restart(self.start_satp)
 
-        # Hart 1 caches root two's pointers
-        warm = (await self.settle([(DATA_PORT_1, CROSS_NEIGHBOUR)]))[0]
-        if warm is None or not hasattr(warm, "delivered"):
-            return
-        if (warm.satp, warm.paddr, warm.fault) != \
-                (root_two, self.frame("two", CROSS_NEIGHBOUR), FAULT_NONE):
-            sb.error(f"{label}: port 3 read N under satp {warm.satp:#x} and got "
-                     f"{warm.paddr:#x} fault {warm.fault}, expected "
-                     f"{self.frame('two', CROSS_NEIGHBOUR):#x} from root two")
-        pointers_two = {self.pte_address(root_two, CROSS_PAGE, level) for level in (2, 1)}
-        leaves = {self.pte_address(root_one, CROSS_PAGE, 0): "one",
-                  self.pte_address(root_two, CROSS_PAGE, 0): "two"}
+        # Hart 1 caches R2's pointers
+        warm_tag = self.send(DATA_PORT_1, PAGE_Q)
+        if not await self.wait_until(lambda: self.answered(warm_tag), 400,
+                                     f"{label}: port 3's answer for Q"):
+            return False
+        warm = self.record(warm_tag)
+        expected_q = self.translate_now(root_two, PAGE_Q, DATA_PORT_1)
+        if (warm.satp, warm.paddr, warm.fault) != (root_two, expected_q.paddr, FAULT_NONE):
+            sb.error(f"{label}: port 3 read Q in cycle {warm.accept} under satp "
+                     f"{warm.satp:#x} and got {warm.paddr:#x} fault {warm.fault}, expected "
+                     f"{expected_q.paddr:#x} from R2")
+            return False
+        pointers_two = {self.pte_address(root_two, PAGE_P, level) for level in (2, 1)}
+        warm_reads = {address & ~0x7 for cycle, _, address in env.ar_log
+                      if warm.accept <= cycle <= warm.delivered}
+        if not pointers_two <= warm_reads:
+            sb.error(f"{label}: port 3's walk of Q did not read R2's pointers of the region, "
+                     f"so nothing was cached for hart 1")
+            return False
 
-        # Hart 1 moves to root one, then both harts read V
-        switch = env.cycle + 2
+        # Hart 1 moves to R1 without a fence and reads P
+        switch = warm.delivered + self.SATP_DELAY
         self.at_cycle(switch, lambda bench, now: bench.satp.__setitem__(1, root_one))
-        start = switch + self.LEAD
-        own = self.send(DATA_PORT_1, CROSS_PAGE, at=start)
-        other = self.send(DATA_PORT, CROSS_PAGE, at=start + offset)
-        if not await self.wait_until(lambda: self.answered(own) and self.answered(other), 600,
-                                     f"{label}: responses to V"):
-            return
-        record_own = self.record(own)
-        record_other = self.record(other)
+        read_at = switch + self.READ_DELAY
+        own = self.send(port, PAGE_P, at=read_at)
+
+        # Hart 0 reads P on port 1, then on port 0
+        if delay is None:
+            if not await self.wait_until(lambda: self.answered(own), 600,
+                                         f"{label}: port {port}'s answer for P"):
+                return False
+            data_at = self.record(own).delivered + 1
+        else:
+            data_at = read_at + delay
+        data = self.send(DATA_PORT, PAGE_P, at=data_at)
+        if not await self.wait_until(lambda: self.answered(data), 600,
+                                     f"{label}: port 1's answer for P"):
+            return False
+        fetch_at = self.record(data).delivered + 1
+        fetch = self.send(FETCH_PORT, PAGE_P, at=fetch_at)
+        if not await self.wait_until(lambda: self.answered(fetch) and self.answered(own), 600,
+                                     f"{label}: answers for P on ports 0 and {port}"):
+            return False
+
+        # Hart 1 fences the reused ASID
+        fence = await self.fence(1, "asid", asid=CROSS_ASID)
+        if fence is None:
+            return False
+        self.check_fence(fence, label)
 
         # Stimulus as intended
-        for port, record, accept in ((DATA_PORT_1, record_own, start),
-                                     (DATA_PORT, record_other, start + offset)):
+        changes = [(cycle, value) for cycle, value in sb.satp_history.get(1, [])
+                   if cycle > warm.accept]
+        if changes[:1] != [(switch, root_one)]:
+            sb.error(f"{label}: hart 1's satp changed as {[(c, hex(v)) for c, v in changes]} "
+                     f"after Q's transfer, intended R1's satp from cycle {switch}")
+            return False
+        records = {}
+        for sent, tag, accept in ((port, own, read_at), (DATA_PORT, data, data_at),
+                                  (FETCH_PORT, fetch, fetch_at)):
+            record = self.record(tag)
             if record.accept != accept or record.satp != root_one:
-                sb.error(f"{label}: port {port} read of V transferred in cycle {record.accept} "
-                         f"under satp {record.satp:#x}, intended {accept} under root one")
-                return
+                sb.error(f"{label}: port {sent}'s read of P transferred in cycle "
+                         f"{record.accept} under satp {record.satp:#x}, intended {accept} "
+                         f"under R1")
+                return False
+            records[sent] = record
 
-        # First walk of V after the switch
-        reads = [(cycle, address & ~0x7) for cycle, _, address in env.ar_log if cycle >= start]
+        # First walk of P after the switch
+        leaves = {self.pte_address(root_one, PAGE_P, 0): "R1",
+                  self.pte_address(root_two, PAGE_P, 0): "R2"}
+        reads = {address & ~0x7 for cycle, _, address in env.ar_log if cycle >= read_at}
         beats = sorted((beat, leaves[address & ~0x7]) for beat, _, address, issued, _
-                       in env.r_log if issued >= start and address & ~0x7 in leaves)
+                       in env.r_log if issued >= read_at and address & ~0x7 in leaves)
         if not beats:
-            sb.error(f"{label}: no leaf PTE of V was read after cycle {start}")
-            return
+            sb.error(f"{label}: no leaf PTE of P was read after cycle {read_at}")
+            return False
         walk_end, walk_root = beats[0]
-        if walk_root == "two" and not pointers_two & {address for _, address in reads}:
-            self.counts["walk_cache_walks"] += 1
-        if record_other.accept + 2 <= walk_end:
-            self.counts["overlapped"] += 1
+        if walk_root == "R2" and not pointers_two & reads:
+            self.counts[f"{group}.walk_cache_walks"] += 1
+        if data_at + 2 <= walk_end:
+            self.counts[f"{group}.overlapped"] += 1
 
-        # Port 1 strictly from root one
-        expected = sv39.translate(self.now_reader(), root_one, CROSS_PAGE, record_other.access,
-                                  record_other.priv, record_other.sum, record_other.mxr)
-        if (record_other.paddr, record_other.fault) != (expected.paddr, expected.fault):
-            source = "root two" if record_other.paddr == self.frame("two", CROSS_PAGE) \
-                else "neither root"
-            sb.error(f"{label}: hart 0 read V under root one in cycle {record_other.accept} and "
-                     f"got {record_other.paddr:#x} fault {record_other.fault} in cycle "
-                     f"{record_other.delivered}, expected {expected.paddr:#x} (seen is from "
-                     f"{source}, first walk of V after the switch read root {walk_root}'s leaf "
-                     f"and ended in cycle {walk_end})")
-            self.counts["hart0_root_two"] += record_other.paddr == self.frame("two", CROSS_PAGE)
+        # Hart 0 from R1 alone
+        passed = True
+        expected = {sent: self.translate_now(root_one, PAGE_P, sent)
+                    for sent in (DATA_PORT, FETCH_PORT)}
+        for sent in (DATA_PORT, FETCH_PORT):
+            record = records[sent]
+            if (record.paddr, record.fault) != (expected[sent].paddr, expected[sent].fault):
+                passed = False
+                self.counts[f"{group}.port{sent}_{self.root_of(record.paddr)}"] += 1
+        if not passed:
+            seen = ", ".join(f"port {sent} {records[sent].paddr:#x} fault "
+                             f"{records[sent].fault} in cycle {records[sent].delivered} "
+                             f"({self.root_of(records[sent].paddr)}'s frame)"
+                             for sent in (DATA_PORT, FETCH_PORT))
+            sb.error(f"{label}: port 3 read Q under R2 in cycle {warm.accept}, hart 1 ran R1 "
+                     f"from cycle {switch}, P was read on port {port} in cycle {read_at}, "
+                     f"port 1 in cycle {data_at} and port 0 in cycle {fetch_at}. Expected "
+                     f"{expected[DATA_PORT].paddr:#x} (R1's frame) on ports 1 and 0, seen "
+                     f"{seen}. The first walk of P read {walk_root}'s leaf, beat in cycle "
+                     f"{walk_end}")
         else:
-            self.counts["hart0_root_one"] += 1
+            self.counts[f"{group}.hart0_R1"] += 1
 
-        # Port 3 from either root
-        legal = {(result.paddr, result.fault) for result in (
-            sv39.translate(self.now_reader(), satp, CROSS_PAGE, record_own.access,
-                           record_own.priv, record_own.sum, record_own.mxr)
-            for satp in (root_one, root_two))}
-        if (record_own.paddr, record_own.fault) not in legal:
-            sb.error(f"{label}: hart 1 read V under root one and got {record_own.paddr:#x} "
-                     f"fault {record_own.fault}, expected the frame of root one or root two")
+        # Hart 1 from either root
+        record = records[port]
+        legal = {(self.translate_now(satp, PAGE_P, port).paddr, FAULT_NONE)
+                 for satp in (root_one, root_two)}
+        if (record.paddr, record.fault) not in legal:
+            passed = False
+            sb.error(f"{label}: port {port} read P under R1 in cycle {record.accept} and got "
+                     f"{record.paddr:#x} fault {record.fault}, expected the frame of R1 or R2")
         else:
-            self.counts["hart1_root_" + ("two" if record_own.paddr ==
-                                         self.frame("two", CROSS_PAGE) else "one")] += 1
+            self.counts[f"{group}.hart1_{self.root_of(record.paddr)}"] += 1
 
-        # Later hart 0 requests
-        later = await self.settle([(FETCH_PORT, CROSS_PAGE ^ 0x80),
-                                   (DATA_PORT, CROSS_PAGE ^ 0x40)])
-        for port, record in zip((FETCH_PORT, DATA_PORT), later):
+        # Both harts on R1 after the fence
+        later = await self.settle([(DATA_PORT_1, PAGE_P | 0x40), (DATA_PORT, PAGE_P | 0x80)])
+        for sent, record in zip((DATA_PORT_1, DATA_PORT), later):
             if record is None or not hasattr(record, "delivered"):
+                passed = False
                 continue
-            expected = sv39.translate(self.now_reader(), root_one, record.vaddr,
-                                      record.access, record.priv, record.sum, record.mxr)
+            expected = self.translate_now(root_one, record.vaddr, sent)
             if (record.paddr, record.fault) != (expected.paddr, expected.fault):
-                sb.error(f"{label}: later port {port} read of {record.vaddr:#x} got "
-                         f"{record.paddr:#x} fault {record.fault}, expected {expected.paddr:#x}")
+                passed = False
+                sb.error(f"{label}: port {sent} read {record.vaddr:#x} after hart 1's fence "
+                         f"and got {record.paddr:#x} fault {record.fault}, expected "
+                         f"{expected.paddr:#x}")
         await self.drain(500)
+        return passed
