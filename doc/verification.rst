@@ -117,9 +117,12 @@ Top-level tests
        hart 0 that covers nothing after hart 1 moved to root B of the same ASID and wrote
        root A back without a fence, alone or beside a read of the same page that walks from
        root B's cached pointers 0 to 6 cycles after that fence), ``CrossHartWalkCacheTest``
-       (hart 1 caches the pointers of root B, writes root A of the same ASID without a fence
-       and reads a page of that region, and hart 0, which only ran root A, reads the page 0
-       to 6 cycles later and must get root A's frame)
+       (hart 0 runs root R1 and hart 1 root R2, both with ASID 0x33, and port 3 reads Q so
+       that R2's pointers are cached for hart 1. Hart 1 writes R1's satp without a fence 10
+       cycles after that answer, and 3 cycles later port 2 reads P from R2's cached pointer.
+       Port 1 reads P 1 to 30 cycles later or after port 2's answer, then port 0 reads P, and
+       both must get R1's frame. A second group reads P through port 3, with port 1 following
+       0 to 6 cycles later)
    * - fences
      - ``FenceFormsTest``, ``FenceRandomTest``, ``FenceDirectedTest``, ``FenceDuringReadTest``,
        ``AsidFenceSparesGlobalTest``, ``FenceBackpressureTest``, ``WithdrawnResponseTest``,
@@ -249,6 +252,19 @@ reads the lookup handshake inside ``bg_tlb_top`` (``lookup_bus.req_grant``,
 - A request whose hart has changed satp since its transfer joins only a walk that started at
   the root. Its own walk from the root therefore does not fail against a walk of its key
   that started from a walk-cache entry, whether that walk is in flight or its leaf waits.
+- A walk that started from a walk-cache entry is shared only by the harts that the entry was
+  cached for. The walk of a request of any other hart therefore does not fail against it,
+  whether it is in flight or its leaf waits. We bound those harts by every hart whose live
+  satp equalled the satp of a walk that read the pointer to the first table, in the cycle
+  after that read's R beat. Reads on either ARID count from the last reset or global fence,
+  or from the last ASID-only fence of the key's ASID when the reader walked from the root and
+  no PTE on its path has G set. A walk whose pointer read was not seen is not excused at all.
+  A read stops counting once a later pointer read under another walk-cache key (level, VPN
+  bits down to that level, ASID or global) may have replaced the entry, which needs at least
+  ``WC_ENTRIES`` other keys read since a reset, covering fence or Q-Channel wake last emptied
+  them. A later walk from the same table shows that the entry survived, unless the pointer was
+  read again before that walk. The bound is narrower than the real harts only when such a
+  replacement was possible and did not happen, so a duplicate walk in that window can pass.
 - A test that reuses an ASID for another root without a fence also lets a walk of a request
   start in a table of any root that its hart ran with that ASID, as long as the hart has kept
   the request's satp since the transfer.

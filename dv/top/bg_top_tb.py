@@ -247,6 +247,20 @@ def share_slack(latency_high):
 
 
 # MISS COUNTERS
+def distinct_lower_bound(key_sets, enough) -> int:
+    """Fewest distinct keys that reads with these sets of possible keys can have, counted
+    up to enough. Sets that share no key with each other need one key each."""
+    taken = set()
+    count = 0
+    for keys in sorted(key_sets, key=len):
+        if not keys & taken:
+            taken |= keys
+            count += 1
+            if count >= enough:
+                break
+    return count
+
+
 def walk_key(request) -> Optional[tuple]:
     """(4 KiB VPN, captured satp) of a request the TLBs translate, None for a passthrough."""
     if request.priv == sv39.PRIV_M or sv39.satp_mode(request.satp) != sv39.SATP_MODE_SV39:
@@ -336,6 +350,17 @@ class MissCounters:
     table of another root its hart ran with that ASID, as long as the hart has kept the
     request's satp, because the walk cache can still hold that root's pointers.
 
+    A walk from a walk-cache entry is shared only by the harts that entry was cached for, and
+    a request of another hart may walk beside it. The hart mask is not visible at the ports.
+    We bound it by every hart whose live satp equalled the satp of a walk that read the pointer
+    to the first table, in the cycle after that read's R beat, over the reads of every ARID
+    since the last reset or fence that must have dropped the entry. A read stops counting once
+    the entry may have been replaced after it. That takes a read of a pointer under another
+    walk-cache key while at least as many other keys as the walk cache holds have been read
+    since a reset, fence or wake last emptied them, with no later walk from the same table
+    showing that the entry survived. The union can only be wider than the mask and never
+    excuses a real second walk.
+
     Lookups are counted per request in three ways: since the last fence acceptance, since the
     translation began, and in all. A translation begins at the transfer and again when a
     presented response is withdrawn. A request behind a presented head is hidden from the
@@ -352,6 +377,10 @@ class MissCounters:
         self.vpn = find_net(dut, LOOKUP_VPN)
         self.sram_write = find_net(dut, SRAM_WRITE)
         self.boundaries: List[int] = []     # fence acceptances and reset cycles
+        self.drops: List[tuple] = []        # (cycle, ASID or None) of walk-cache clears
+        self.pointers: Dict[int, List[tuple]] = {}     # table to (read, walk) that point to it
+        self.clears: List[tuple] = []       # (cycle, ASID, VPN) that may empty walk-cache entries
+        self.full_installs: List[tuple] = []    # (beat, keys) that may replace an entry
         self.satp_log = [([], []) for _ in range(NUM_HARTS)]   # cycles, values
         self.writes: List[int] = []
         self.open: Dict[int, Walk] = {}
@@ -363,6 +392,7 @@ class MissCounters:
         self.withdrawals = 0
         self.hidden_restarts = 0
         self.beside_walks = 0
+        self.other_hart_walks = 0
 
     # SAMPLING
     def sample(self, env, seen, cycle):
@@ -374,6 +404,8 @@ class MissCounters:
         if env.in_reset:
             if not self.boundaries or self.boundaries[-1] != cycle:
                 self.boundaries.append(cycle)
+                self.drops.append((cycle, None))
+                self.clears.append((cycle, None, None))
             for arid in list(self.open):
                 self.close(arid)
             self.shown = None
@@ -391,10 +423,27 @@ class MissCounters:
             for port in range(NUM_PORTS):
                 if grants[port]:
                     self.lookup(port, vpns[port], seen, cycle)
-        if any(env.driven["fence_valid"][hart] and seen["fence_ready"][hart]
-               for hart in range(NUM_HARTS)):
+        accepted = [hart for hart in range(NUM_HARTS)
+                    if env.driven["fence_valid"][hart] and seen["fence_ready"][hart]]
+        if accepted:
             self.boundaries.append(cycle)
             self.acceptance(seen, cycle)
+        for hart in accepted:
+            item = env.fences[hart].current
+            if item is not None and not item.get("use_vaddr", 0):
+                self.drops.append((cycle, item.get("asid", 0) if item.get("use_asid", 0)
+                                   else None))
+            if item is None:
+                self.clears.append((cycle, None, None))
+            else:
+                self.clears.append((cycle,
+                                    item.get("asid", 0) if item.get("use_asid", 0) else None,
+                                    item.get("vaddr", 0) >> 12 if item.get("use_vaddr", 0)
+                                    else None))
+
+        # Every valid bit is cleared on wake, so a quiescent cycle empties the walk cache.
+        if not seen["qaccept_n"]:
+            self.clears.append((cycle, None, None))
         if int(self.sram_write.value):
             self.writes.append(cycle)
 
@@ -631,6 +680,204 @@ class MissCounters:
                    not self.satp_held(request.port // 2, key[1], request.accept, later.start)
                    for candidate, request in later.candidates)
 
+    # WALK-CACHE ENTRY HARTS
+    def index_pointers(self):
+        self.pointers = {}
+        installs = []
+        for walk in self.walks:
+            installed = self.installable(walk)
+            for index, read in enumerate(walk.reads):
+                if read.beat is not None and read.resp == AxiResp.OKAY and \
+                        pte_pointer(read.data):
+                    table = sv39.pte_ppn(read.data) << 12
+                    self.pointers.setdefault(table, []).append((read, walk))
+                    keys = self.entry_keys(walk, index) if installed else frozenset()
+                    if keys:
+                        installs.append((read.beat, keys))
+        installs.sort(key=lambda install: install[0])
+
+        # Installs that may find the walk cache full of other keys
+        capacity = self.env.build.wc_entries
+        clears = sorted(self.clears, key=lambda clear: clear[0])
+        position = 0
+        present: List[frozenset] = []
+        self.full_installs = []
+        for beat, keys in installs:
+            while position < len(clears) and clears[position][0] <= beat:
+                _cycle, asid, vpn = clears[position]
+                position += 1
+                present = [other for other in present
+                           if not any(self.may_clear(asid, vpn, key) for key in other)]
+            others = [other for other in present if not other & keys]
+            if distinct_lower_bound(others, capacity) >= capacity:
+                self.full_installs.append((beat, keys))
+            if keys not in present:
+                present.append(keys)
+
+    def installable(self, walk) -> bool:
+        """The pointers of the walk are cached, whatever its outcome, unless a fence or reset
+        crossed it."""
+        return not walk.tail and bool(walk.keys) and not self.crossed(walk.start, walk.end)
+
+    @staticmethod
+    def first_levels(walk, vaddr):
+        """Levels that the walk's first read may belong to for a walk of vaddr."""
+        for level in range(sv39.LEVELS - 1, -1, -1):
+            if len(walk.reads) > level + 1:
+                continue
+            if all(read.address & 0xFFF == sv39.vpn_part(vaddr, level - index) * sv39.PTE_BYTES
+                   for index, read in enumerate(walk.reads)):
+                yield level
+
+    def entry_keys(self, walk, index) -> frozenset:
+        """Walk-cache keys (level, VPN bits from the top down to that level, ASID or None for
+        global) that the pointer at the read index may be installed under."""
+        keys = set()
+        beat = walk.reads[index].beat
+        for vpn, satp in walk.keys:
+            # An entry cached for no hart may never be installed
+            if all(self.satp_at(hart, beat + 1) != satp for hart in range(NUM_HARTS)):
+                continue
+            asid = sv39.satp_asid(satp)
+            hidden = not self.from_root(walk, (vpn, satp))
+            for first in self.first_levels(walk, vpn << 12):
+                level = first - index
+                if level < 1:
+                    continue
+                prefix = vpn >> (sv39.VPN_PART_BITS * level)
+                keys.add((level, prefix, asid))
+                if hidden or any(read.data & sv39.PTE_G for read in walk.reads[:index + 1]):
+                    keys.add((level, prefix, None))
+        return frozenset(keys)
+
+    def start_keys(self, walk, key) -> frozenset:
+        """Keys of the walk-cache entry that the walk started from. The entry may be global
+        whatever the path holds, because its upper path is hidden."""
+        vpn, satp = key
+        keys = set()
+        for first in self.first_levels(walk, vpn << 12):
+            level = first + 1
+            if level < sv39.LEVELS:
+                prefix = vpn >> (sv39.VPN_PART_BITS * level)
+                keys.update({(level, prefix, sv39.satp_asid(satp)), (level, prefix, None)})
+        return frozenset(keys)
+
+    @staticmethod
+    def may_clear(asid, vpn, key) -> bool:
+        """A fence of the ASID and VPN (None for all) may remove an entry of the key. An
+        address fence is taken to cover every ASID to keep the count low."""
+        level, prefix, tag = key
+        if vpn is not None:
+            return vpn >> (sv39.VPN_PART_BITS * level) == prefix
+        return asid is None or tag == asid
+
+    def maybe_global(self, read, reader) -> bool:
+        """The entry installed from the read may be global. G anywhere on the path counts,
+        and a reader that did not start at a root of its keys hides the upper path."""
+        if not any(self.from_root(reader, key) for key in reader.keys):
+            return True
+        for above in reader.reads:
+            if above.data & sv39.PTE_G:
+                return True
+            if above is read:
+                return False
+        return True
+
+    def dropped(self, read, reader, asid, until) -> bool:
+        """A reset or a fence that removes the read's entry for certain came after its beat
+        and no later than cycle until."""
+        for cycle, fenced in self.drops:
+            if not read.beat < cycle <= until:
+                continue
+            if fenced is None or (fenced == asid and not self.maybe_global(read, reader)):
+                return True
+        return False
+
+    def replaced(self, walk, key, since) -> bool:
+        """An install of another key into a walk cache that may have been full may have
+        replaced the walk's start entry after cycle since and before the walk started.
+
+        An install is taken to land in the cycle after its R beat and to be seen only by a
+        later probe, which is taken at the walk's start. A walk that started from the same
+        table after such an install shows that the entry was still there, unless a read that
+        may reinstall it landed before that walk's probe."""
+        table = walk.reads[0].address & ~0xFFF
+        entry = self.start_keys(walk, key)
+        rereads = [read.beat for read, reader in self.pointers.get(table, ())
+                   if read.beat > since and self.installable(reader) and
+                   self.entry_keys(reader, reader.reads.index(read)) & entry]
+        probes = [other.start for other in self.walks
+                  if other is not walk and other.reads[0].address & ~0xFFF == table and
+                  since < other.start < walk.start and
+                  not any(self.from_root(other, other_key) for other_key in other.keys)]
+        for beat, keys in self.full_installs:
+            if beat <= since:
+                continue
+            if beat + 1 >= walk.start:
+                break
+            if keys & entry:
+                continue
+            if all(any(beat < reread and reread + 1 < probe for reread in rereads)
+                   for probe in probes if probe > beat):
+                return True
+        return False
+
+    def entry_harts(self, walk, key) -> set:
+        """Harts the walk-cache entry that the walk started from may have been cached for."""
+        table = walk.reads[0].address & ~0xFFF
+        vaddr = key[0] << 12
+        offsets = {sv39.vpn_part(vaddr, level) * sv39.PTE_BYTES for level in (2, 1)}
+        asid = sv39.satp_asid(key[1])
+        harts = set()
+
+        # Pointers read before the counter started are unknown until a reset or a global
+        # fence, and the walk is then left strict.
+        if not any(fenced is None and cycle <= walk.start for cycle, fenced in self.drops):
+            return harts
+
+        for read, reader in self.pointers.get(table, ()):
+            if read.address & 0xFFF not in offsets or read.beat >= walk.shown:
+                continue
+            if self.dropped(read, reader, asid, walk.start):
+                continue
+            if self.replaced(walk, key, read.beat):
+                continue
+            satps = {satp for _vpn, satp in reader.keys} or \
+                {candidate[1] for candidate, _request in reader.candidates}
+            for hart in range(NUM_HARTS):
+                if not satps or self.satp_at(hart, read.beat + 1) in satps:
+                    harts.add(hart)
+        return harts
+
+    def other_hart(self, later, earlier, key) -> bool:
+        """The earlier walk started from a walk-cache entry, and the later one has a request
+        of its key whose hart that entry cannot have been cached for."""
+        if self.from_root(earlier, key):
+            return False
+        harts = self.entry_harts(earlier, key)
+        return bool(harts) and any(candidate == key and request.port // 2 not in harts
+                   for candidate, request in later.candidates)
+
+    def overlap(self, later, earlier, key) -> Optional[str]:
+        where = (f"walk of VPN {key[0]:#x} satp {key[1]:#x} on ARID {later.arid} from "
+                 f"cycle {later.shown}, while the walk on ARID {earlier.arid} from cycle "
+                 f"{earlier.shown}")
+        if not self.from_root(earlier, key):
+            where += (f" (from a walk-cache entry of harts at most "
+                      f"{sorted(self.entry_harts(earlier, key))})")
+        if later.start < earlier.end:
+            return f"{where} was in flight (last R beat {earlier.end})"
+        if not self.cached(earlier, key):
+            return None
+        limit = earlier.end + INSTALL_WAIT
+        write = self.first_write(earlier.end)
+        if write is not None and self.excused(later, earlier, key):
+            limit = min(limit, write)
+        if later.start <= limit:
+            return (f"{where} had ended with a cached leaf in cycle {earlier.end} that was "
+                    f"not yet written (started {later.start - earlier.end} cycles after it)")
+        return None
+
     def conflict(self, later, key, earlier_walks) -> Optional[str]:
         for earlier in earlier_walks:
             if earlier.shown >= later.shown or self.crossed(earlier.start, later.start):
@@ -638,20 +885,15 @@ class MissCounters:
             if self.beside(later, earlier, key):
                 self.beside_walks += 1
                 continue
-            where = (f"walk of VPN {key[0]:#x} satp {key[1]:#x} on ARID {later.arid} from "
-                     f"cycle {later.shown}, while the walk on ARID {earlier.arid} from cycle "
-                     f"{earlier.shown}")
-            if later.start < earlier.end:
-                return f"{where} was in flight (last R beat {earlier.end})"
-            if not self.cached(earlier, key):
+            reason = self.overlap(later, earlier, key)
+            if reason is None:
                 continue
-            limit = earlier.end + INSTALL_WAIT
-            write = self.first_write(earlier.end)
-            if write is not None and self.excused(later, earlier, key):
-                limit = min(limit, write)
-            if later.start <= limit:
-                return (f"{where} had ended with a cached leaf in cycle {earlier.end} that was "
-                        f"not yet written (started {later.start - earlier.end} cycles after it)")
+
+            # Counted only where it lifts a conflict
+            if self.other_hart(later, earlier, key):
+                self.other_hart_walks += 1
+                continue
+            return reason
         return None
 
     # RESULTS
@@ -662,6 +904,7 @@ class MissCounters:
         sb = self.env.scoreboard
         for arid in list(self.open):
             self.close(arid)
+        self.index_pointers()
         single: Dict[tuple, List[Walk]] = {}
         for walk in self.walks:
             if len(walk.keys) == 1 and not walk.tail:
@@ -690,6 +933,7 @@ class MissCounters:
         metric("miss_walks_unattributed", len(unattributed))
         metric("miss_walks_repeated", repeated)
         metric("miss_walks_beside_walk_cache", self.beside_walks)
+        metric("miss_walks_other_hart_entry", self.other_hart_walks)
         held = [request for request in self.requests if self.ready_held(request)]
         for request in held:
             if len(request.lookup_cycles) > LOOKUPS_IN_ALL:
