@@ -80,9 +80,20 @@ are unchanged and ran at an earlier commit), `make equiv-release` (it holds up t
 f9dc10e only), the rows of `make mutants-top` outside the port and the miss tracker, and
 `make mutants-top-iommu`. The QEMU and Spike cross-checks ran only inside the CI run.
 Every target of the requirements is given beside its figure and make target under Measured
-results and IOMMU results. One known issue is a wrong translation in legal use (a walk-cache
-entry of one hart reaching the other, see Known issues), found by a design review of the satp
-repair and not repaired yet. No known issue is a lost or duplicated response or a hang.
+results and IOMMU results. No known issue is a lost or duplicated response or a hang.
+
+A third change followed: the walk-cache probe returns the hart mask of the entry it hit, each
+walk keeps it, and only the harts (or devices) of that entry share such a walk or are cached
+for by it. `CrossHartWalkCacheTest` (both builds, 38 of 38 sub-cases) and
+`CrossDeviceWalkCacheTest` (IOMMU, 32 of 32) pass on it. New layouts were made from commit
+af10466, whose RTL, configs and SDC equal this commit's (`make pnr-<build>`), and pass the
+routing and timing checks: small 0 unrouted, 0 DRC, setup +373.9/+859.6 ps, hold +75.7/+8.0
+ps, 831 of 831 ports, 35,114 cells; large 0, 0, setup +244.3/+764.8 ps, hold +79.6/+24.1 ps,
+831 of 831 ports, 59,000 cells; IOMMU 0, 0, setup +450.6/+802.5 ps, hold +56.6/+26.3 ps, 1,496
+of 1,496 ports, 73,389 cells. `make synth` on this RTL: small 35,720 cells +740.4 ps, large
+59,520 +539.8 ps, IOMMU 69,737 +584.9 ps. `make gates` and `make gates-routed` were not run on
+these netlists, and `.ci/run` was not run on this commit, so the sign-off table below still
+gives the figures of the layouts from commit 5ec8c53 and is not true of this RTL.
 
 ## Features
 
@@ -541,7 +552,6 @@ limit of a measurement, with its reason. The tests that fail are marked in
 | coverage counters | Verilator 5.052 generates no counter for the case arms of `vpn_mask` in `bg_pkg` and `vpn_part` in `bg_ptw`, so seven lines read zero in every run and count as missed. Toggle, expression and FSM coverage are not measured. |
 | gate-level scope | `make gates` runs the synthesized netlists with zero delay and no SDF. The walk and lookup counters need internal nets, so they are off in gate-level runs. The IOMMU's netlists run `GateTest` without the bound checkers, which are not part of a netlist. Their RLAST, WLAST, RRESP and BRESP come from register-slice payload flops without reset, so the reset check holds them known only while their valid is high. |
 | CI time on eight cores | The half-hour aim is stated for eight cores. The run of this code had six cores, shared with a layout run, and its Debian packages were already installed, so its 20.7 minutes are not a clean figure. No run on eight free cores or on two cores was made for this code. The L2's 92 test items took 785 s of worker time, which is about 100 s of the test stage on eight workers. The tests run once, in the coverage pass, and the proofs run beside the tests and the mutants from the start. |
-| walk-cache entry of one hart reaching the other | A design review of the satp repair found that a walk started from one hart's walk-cache entry can be joined by the other hart's request of the same key. Hart 1 runs root R2 with ASID a while hart 0 runs root R1 with ASID a, hart 1 caches R2's pointers, writes hart 0's satp and reads page P before its fence, and hart 0's request for P joins that walk, so hart 0 gets R2's frame and the leaf is cached for hart 0. The interface allows a cached translation only to the harts it was cached for. The walker's record keeps no hart mask of the entry a walk started from. `CrossHartWalkCacheTest` drives this case and fails on both builds, where hart 0 gets R2's frame at six of its seven offsets and keeps it in its micro-TLB and the shared TLB, so it is marked as a known failure in `dv/known_issues.py`. A repair needs the walker's record to keep the hart mask of the walk-cache entry its walk started from, and the interface's Misses and Caching text to say which harts share such a walk. This is a wrong translation in legal use, present since the walk cache was added, and is not repaired in this commit. The IOMMU has the same path between a device's context write and its command. |
 | satp departure checks | The port's departure bit is checked through its use: the miss tracker's checker asserts that a slot whose hart has left its satp takes no shared-TLB hit, makes no walk-cache probe and joins or takes only a walk from the root, and the miss-tracker proofs take the bit as a free input. No assertion or proof checks the bit itself against the satp history of its entry. `SatpReturnTest` and `ContextReturnTest` check the outcome at the ports. |
 | walks beside a walk of one key | A request whose hart has left its satp since its transfer starts its own walk from the root beside a walk of its key that started from a walk-cache entry, so that page and satp are walked twice at once, as the interface states (Misses). The walk counter excuses exactly this case. |
 | `SatpReturnTest` in the small build | With one walker, the older held request always keeps the walker, so the other port joins its root walk and the side-by-side walk of the second case never happens in the small build. It happens in 10 of the 14 offsets in the large build, and the answer of the held request is checked at every offset in both builds. |
