@@ -553,7 +553,7 @@ limit of a measurement, with its reason. The tests that fail are marked in
 | gate-level scope | `make gates` runs the synthesized netlists with zero delay and no SDF. The walk and lookup counters need internal nets, so they are off in gate-level runs. The IOMMU's netlists run `GateTest` without the bound checkers, which are not part of a netlist. Their RLAST, WLAST, RRESP and BRESP come from register-slice payload flops without reset, so the reset check holds them known only while their valid is high. |
 | CI time on eight cores | The half-hour aim is stated for eight cores. The run of this code had six cores, shared with a layout run, and its Debian packages were already installed, so its 20.7 minutes are not a clean figure. No run on eight free cores or on two cores was made for this code. The L2's 92 test items took 785 s of worker time, which is about 100 s of the test stage on eight workers. The tests run once, in the coverage pass, and the proofs run beside the tests and the mutants from the start. |
 | satp departure checks | The port's departure bit is checked through its use: the miss tracker's checker asserts that a slot whose hart has left its satp takes no shared-TLB hit, makes no walk-cache probe and joins or takes only a walk from the root, and the miss-tracker proofs take the bit as a free input. No assertion or proof checks the bit itself against the satp history of its entry. `SatpReturnTest` and `ContextReturnTest` check the outcome at the ports. |
-| walks beside a walk of one key | A request whose hart has left its satp since its transfer starts its own walk from the root beside a walk of its key that started from a walk-cache entry, so that page and satp are walked twice at once, as the interface states (Misses). The walk counter excuses exactly this case. |
+| walks beside a walk of one key | A request of a hart that the starting walk-cache entry was not cached for, and a request whose hart has left its satp since its transfer, each start their own walk beside a walk of their key that started from a walk-cache entry, so that page and satp are walked twice at once, as the Bluegrass-TLB interface states (Misses). The walk counter excuses these two cases. |
 | `SatpReturnTest` in the small build | With one walker, the older held request always keeps the walker, so the other port joins its root walk and the side-by-side walk of the second case never happens in the small build. It happens in 10 of the 14 offsets in the large build, and the answer of the held request is checked at every offset in both builds. |
 | `ContextReturnTest` sequence | The IOMMU cannot hold a read in the core across a command, because a command completes only after every older transaction. The test therefore switches the device to the second context before the held read's walk reads its first PTE, with no command between, and sends the read back with a command that does not cover it after the device has written its first context back. |
 | layout commit | Both builds and the IOMMU were laid out from commit 5ec8c53, whose RTL, configs and SDC equal this commit's, and not from this commit itself. No equivalence check of the synthesized netlists against the release ones was run. |
