@@ -48,52 +48,45 @@ those of the release 1.0 RTL, which `make equiv-release` proved equivalent, and 
 laid out on its own RTL. Release 1.0 named the TLB block alone, at an earlier commit on which
 both builds passed `make pnr` and `make gates-routed`.
 
-This commit is not a release. Since release 1.1 two changes touch the TLB block and the IOMMU:
+This commit is not a release. Since release 1.1 three changes touch the TLB block and the
+IOMMU, and the RTL of both TLB builds and of the IOMMU changed:
 
 - The port queue and the miss tracker, which both blocks use, keep a request whose hart (or
   device) has left the captured satp (or context) in any cycle since its transfer off every
-  cached translation, even after the hart writes that satp back. The RTL of both TLB builds
-  and of the IOMMU changed.
+  cached translation, even after the hart writes that satp back.
+- A walk that starts from a walk-cache entry keeps that entry's hart mask. Only requests of
+  those harts (or devices) share the walk or take its result, and it caches its leaf and
+  pointers for them alone (see Bluegrass-TLB interface, Caching and Misses).
+  `CrossHartWalkCacheTest` (both builds) and `CrossDeviceWalkCacheTest` (IOMMU) check it.
 - Every port is timed against one port clock, the `clk` edge delayed by 211 ps, for inputs and
   outputs alike (see Bluegrass-TLB interface, Clock and reset). The earlier constraints timed
   the minimum input delay as if the neighbours were clocked after the block's tree and the
   minimum output delay as if they were clocked at the ideal edge, so no output hold check could
   fail. Now both can.
 
-The layouts and gate-level runs below were made from commit 5ec8c53, whose RTL, flow configs
-and SDC are those of this commit. All three pass every layout check of the requirements at
-3.0 ns.
+The layouts and gate-level runs below were made from commit af10466 by a new run of the flow
+from synthesis for each design, with no ECO. Its RTL, flow configs and SDC are those of this
+commit. All three pass every layout check of the requirements at 3.0 ns.
 
 | sign-off check | TLB small | TLB large | IOMMU | make target |
 |---|---|---|---|---|
 | nets not routed, router DRC violations | 0, 0 | 0, 0 | 0, 0 | `pnr` |
-| worst setup slack at WC and BC, 3.0 ns | +432.8 ps, +816.5 ps | +234.7 ps, +850.5 ps | +420.4 ps, +761.2 ps | `pnr` |
-| worst hold slack at WC and BC | +81.5 ps, +22.6 ps | +80.1 ps, +27.2 ps | +68.3 ps, +28.6 ps | `pnr` |
-| worst hold slack of an output at WC and BC | +224.4 ps, +46.7 ps | +203.5 ps, +85.5 ps | +260.2 ps, +67.0 ps | `pnr` (report of the timing script) |
+| worst setup slack at WC and BC, 3.0 ns | +373.9 ps, +859.6 ps | +244.3 ps, +764.8 ps | +450.6 ps, +802.5 ps | `pnr` |
+| worst hold slack at WC and BC | +75.7 ps, +8.0 ps | +79.6 ps, +24.1 ps | +56.6 ps, +26.3 ps | `pnr` |
+| worst hold slack of an output at WC and BC | +205.9 ps, +34.8 ps | +283.3 ps, +83.1 ps | +192.1 ps, +69.8 ps | `pnr` (report of the timing script) |
 | ports with separate minimum and maximum delays | 831 of 831 | 831 of 831 | 1,496 of 1,496 | `pnr` |
 | synthesized netlist from X and under one top-level test | pass | pass | pass | `gates` |
 | routed netlist from X and under one top-level test | pass | pass | pass | `gates-routed` |
 
-Not run on this RTL: `make formal-extra` (its TLB jobs ran on the release 1.0 RTL and
-`iommu_read_order_deep` on the release 1.1 IOMMU RTL), `make soak`, `make model` (the models
-are unchanged and ran at an earlier commit), `make equiv-release` (it holds up to commit
-f9dc10e only), the rows of `make mutants-top` outside the port and the miss tracker, and
-`make mutants-top-iommu`. The QEMU and Spike cross-checks ran only inside the CI run.
-Every target of the requirements is given beside its figure and make target under Measured
-results and IOMMU results. No known issue is a lost or duplicated response or a hang.
-
-A third change followed: the walk-cache probe returns the hart mask of the entry it hit, each
-walk keeps it, and only the harts (or devices) of that entry share such a walk or are cached
-for by it. `CrossHartWalkCacheTest` (both builds, 38 of 38 sub-cases) and
-`CrossDeviceWalkCacheTest` (IOMMU, 32 of 32) pass on it. New layouts were made from commit
-af10466, whose RTL, configs and SDC equal this commit's (`make pnr-<build>`), and pass the
-routing and timing checks: small 0 unrouted, 0 DRC, setup +373.9/+859.6 ps, hold +75.7/+8.0
-ps, 831 of 831 ports, 35,114 cells; large 0, 0, setup +244.3/+764.8 ps, hold +79.6/+24.1 ps,
-831 of 831 ports, 59,000 cells; IOMMU 0, 0, setup +450.6/+802.5 ps, hold +56.6/+26.3 ps, 1,496
-of 1,496 ports, 73,389 cells. `make synth` on this RTL: small 35,720 cells +740.4 ps, large
-59,520 +539.8 ps, IOMMU 69,737 +584.9 ps. `make gates` and `make gates-routed` were not run on
-these netlists, and `.ci/run` was not run on this commit, so the sign-off table below still
-gives the figures of the layouts from commit 5ec8c53 and is not true of this RTL.
+Not run on this RTL: `make formal-extra` apart from `progress`, `progress_two_walkers` and
+`progress_repeat` (`progress_reach`, `stlb_walkers` and `stlb_bound_walkers` ran on the release
+1.0 RTL and `iommu_read_order_deep` on the release 1.1 IOMMU RTL), `make soak` apart from
+`RandomTrafficTest` seeds 1001 to 1030 and `FenceRandomTest` seeds 2001 to 2010 on both builds
+(80 of its 1,320 items, all passed), `make model` (the models are unchanged and ran at an
+earlier commit) and `make equiv-release` (it holds up to commit f9dc10e only). The QEMU and
+Spike cross-checks ran only inside the CI run. Every target of the requirements is given
+beside its figure and make target under Measured results and IOMMU results. No known issue is
+a lost or duplicated response or a hang.
 
 ## Features
 
@@ -106,15 +99,17 @@ gives the figures of the layouts from commit 5ec8c53 and is not true of this RTL
 - Shared TLB of 32 x 4 or 128 x 4 entries in one SRAM word per set, holding 4 KiB, 64 KiB
   (Svnapot), 2 MiB and 1 GiB pages with ASID tags, global entries, PLRU replacement, overlap
   invalidation on install, and a hart mask so that ASIDs stay local to a hart while two harts
-  under one satp share every walk.
+  under one satp share their walks, apart from a walk that starts from a walk-cache entry
+  cached for one of them only.
 - Walk cache of 8 or 16 non-leaf PTEs, so a walk usually reads one PTE.
 - One or two walkers (Sv39, Svnapot, Svade) with every PTE check of the privileged
   specification, AXI errors as access faults, and identical misses from both harts merged.
 - Every SFENCE.VMA form from either hart, fences from both harts at once, fences racing
   walks, satp changes, and a bound on how often a request is replayed.
 - A miss that meets the end of a walk of its page and satp, or comes while that walk's leaf
-  waits for its shared-TLB write, takes the walk's result, so no page is walked twice at once
-  and a request looks up the shared TLB at most twice between two fence acceptances.
+  waits for its shared-TLB write, takes the walk's result, so a page is walked twice at once
+  only in the two cases that the interface names (Misses), and a request looks up the shared
+  TLB at most twice between two fence acceptances.
 - Every handshake output is low in every cycle of reset, the first one included.
 - AMBA Q-Channel with deny while busy, wake clear, and a combinational QACTIVE that works with
   the clock stopped.
@@ -205,12 +200,13 @@ proofs, the coverage rules and the activity trace are in
 ## Measured results
 
 Figures from the tests (run in the coverage pass, both builds, random initial state, assertions
-on), `make coverage`, `make formal`, `make mutants`, `make synth`, `make gates`, `make pnr` and
-`make gates-routed` are on the RTL of this commit. Figures from `make model`, `make formal-
-extra`, `make soak` and `make mutants-top` (apart from the rows in the port and the miss
-tracker) were measured on earlier RTL and were not rerun, and `make equiv-release` holds up to
-commit f9dc10e. Latencies are in cycles from the cycle the request or fence is presented with
-ready high, and the memory returns each R beat 20 cycles after the AR transfer.
+on), `make coverage`, `make formal`, `make mutants`, the rows of `make mutants-top`, `make
+synth`, `make gates`, `make pnr` and `make gates-routed` are on the RTL of this commit. Figures
+from `make model`, `make soak` and `make formal-extra` (apart from `progress`,
+`progress_two_walkers` and `progress_repeat`) were measured on earlier RTL and were not rerun,
+and `make equiv-release` holds up to commit f9dc10e. Latencies are in cycles from the cycle the
+request or fence is presented with ready high, and the memory returns each R beat 20 cycles
+after the AR transfer.
 
 | figure | target | small | large | make target |
 |---|---|---|---|---|
@@ -221,11 +217,11 @@ ready high, and the memory returns each R beat 20 cycles after the AR transfer.
 | three-level walk, four ports missing in one cycle, requests that find a walker or an equal walk | 70 | 66 | 67 | `test` (`LatencyTest`) |
 | four different pages missed in one cycle, each response | none | 66, 134, 181, 228 | 66, 67, 114, 115 | `test` (`LatencyTest`) |
 | micro-TLB hits per cycle per port | 1 | 1.00 | 1.00 | `test` (`LatencyTest`) |
-| second walk of one page and satp while the first is in flight or its leaf waits | 0 | 0 of 3,996 walks | 0 of 4,145 walks | `test` (walk counter) |
+| second walk of one page and satp while the first is in flight or its leaf waits | 0 | 0 of 18,451 walks in 41 runs | 0 of 18,446 walks in 41 runs | `test` (walk counter) |
 | shared-TLB lookups per request between two fence acceptances | 2 at most | 2 | 2 | `test` (lookup counter, `a_two_lookups_per_request`), proved unbounded at one and two walkers by `formal` (`miss_tracker_bound`, `miss_tracker_lookups`) |
-| shared-TLB lookups for one translation, and in all with `rsp_ready` high | 6 at most | 6, 2 | 6, 2 | `test` (lookup counter, `ReadyHeldFenceTest`) |
+| shared-TLB lookups for one translation, and in all with `rsp_ready` high | 6 at most | 6, 5 | 6, 6 | `test` (lookup counter, `ReadyHeldFenceTest`) |
 | transfers in a reset cycle, first cycle included | 0 | 0 | 0 | `test` (`ResetHandshakeTest`, `ResetRandomTest`) |
-| random resets under traffic, 49 to 51 of them with handshakes in their first cycle | no failure | 180 resets, pass | 180 resets, pass | `test` (`ResetRandomTest`) |
+| random resets under traffic, some with handshakes presented in their first cycle | no failure | 180 resets, 63 of them with handshakes in their first cycle, pass | 180 resets, 62 of them with handshakes in their first cycle, pass | `test` (`ResetRandomTest`) |
 | global fence, no walk in flight | 4 | 2 | 2 | `test` (`FenceLatencyTest`) |
 | global fence, from the last R beat of the walks in flight | 4 | 2 | 2 | `test` (`FenceLatencyTest`) |
 | ASID-only fence, no walk in flight | sets + 4 (36, 132) | 35 | 131 | `test` (`FenceLatencyTest`) |
@@ -236,64 +232,68 @@ ready high, and the memory returns each R beat 20 cycles after the AR transfer.
 | Q-Channel accept after QREQn falls, idle block | none | 4 | 4 | `test` (`QChannelIdleTest`) |
 | shared-TLB and walk-cache read fraction, two-hart trace | 0.15 at most | 0.0025 | 0.0022 | `test` (`ActivityTest`) |
 | cycles with an SRAM, walker, walk-cache or AR enable high while idle or stopped | 0 | 0 | 0 | `test` (`ActivityTest`) |
-| line coverage of the shipped RTL | 90 % | 99.2 % (837/844) | 99.2 % (844/851) | `coverage` |
-| branch coverage of the shipped RTL | 90 % | 100.0 % (351/351) | 100.0 % (355/355) | `coverage` |
-| line and branch coverage, both builds merged | 90 % | 99.2 % (844/851), 100.0 % (355/355) | | `coverage` |
+| line coverage of the shipped RTL | 90 % | 99.2 % (848/855) | 99.2 % (855/862) | `coverage` |
+| branch coverage of the shipped RTL | 90 % | 100.0 % (354/354) | 100.0 % (358/358) | `coverage` |
+| line and branch coverage, both builds merged | 90 % | 99.2 % (855/862), 100.0 % (358/358) | | `coverage` |
 | test-plan cover points hit | all | 69 of 69 | 70 of 70 | `coverage` |
-| formal jobs of the TLB block in CI | every job PASS | 18 of 18 PASS, all unbounded (k-induction or PDR), with `stlb_bound` split into `stlb_bound_fence`, `stlb_bound_install`, `stlb_bound_grant01` and `stlb_bound_grant23` (14 to 100 s each, against 436 s for the whole job) and `miss_tracker_bound_tied` for the IOMMU's tied walkers | | `formal` |
-| formal jobs outside CI | every job PASS | `progress_two_walkers` PASS (bmc, 26 cycles), `progress_repeat` both covers reached, `progress_reach` all 10 covers reached with no reset after the first cycle (steps 12 to 24, 6,667 s), `stlb_walkers` PASS, `stlb_bound_walkers` PASS (PDR, unbounded, 3,986 s), `progress` PASS (bmc, 32 cycles, 1,162 s) | | `formal-extra` |
+| formal jobs of the TLB block in CI | every job PASS | 18 of 18 PASS, all unbounded (k-induction or PDR), with `stlb_bound` split into `stlb_bound_fence`, `stlb_bound_install`, `stlb_bound_grant01` and `stlb_bound_grant23` (18 to 92 s each in this code's CI run, against 436 s for the whole job, measured before the split) and `miss_tracker_bound_tied` for the IOMMU's tied walkers | | `formal` |
+| formal jobs outside CI | every job PASS | on this RTL: `progress` PASS (bmc, 32 cycles, 1,621 s), `progress_two_walkers` PASS (bmc, 26 cycles, 1,557 s), `progress_repeat` both covers reached. On earlier RTL, not rerun: `progress_reach` all 10 covers reached with no reset after the first cycle (steps 12 to 24, 6,667 s), `stlb_walkers` PASS, `stlb_bound_walkers` PASS (PDR, unbounded, 3,986 s) | | `formal-extra` |
 | response bound at the `progress` sizes, from the unit bound proofs | 652 cycles | 568 cycles at one walker, 562 at two, and 562 at two walkers tied to the harts (fill bound 130 cycles from `miss_tracker_bound_tied`, inside the 187 cycles that `port_bound_walkers` assumes) | | `formal` and `formal-extra` (`*_bound`, `*_bound_walkers` and `miss_tracker_bound_tied` jobs) |
 | mutants caught by a unit testbench or eqy (14 rows) | each killed, proved equivalent or waived, at most 2 waived in the table | 12 killed, 1 proved equivalent (row 19), 1 waived (row 35, one of the table's two waivers) | | `mutants` |
-| mutants caught by a top-level test (16 rows) | as above | 13 killed (rows 1, 2, 5, 13, 14, 21, 22, 23, 27, 29, 30, 31, 36), 2 proved equivalent (row 33 by eqy, row 34 by sby), 1 waived (row 24, the table's other waiver), on the release 1.0 RTL. The rows in the port and the miss tracker ran again on this RTL: 2, 13, 14 and 31 killed, 33 and 34 proved equivalent | | `mutants-top` |
-| mutant table: one-line RTL faults | 30, half in control logic | 30 rows, 15 control and 15 data | | `mutants`, `mutants-top` (`dv/mutants/mutants.csv`) |
+| mutants caught by a top-level test (19 rows) | as above | 16 killed (rows 1, 2, 5, 13, 14, 21, 22, 23, 27, 29, 30, 31, 36, 37, 38, 39), 2 proved equivalent (row 33 by eqy, row 34 by sby), 1 waived (row 24, the table's other waiver), each killed or proved on this RTL in runs of a few rows (`scripts/mutants.py run`, and `prove` for row 33), not in one `make mutants-top` run. Row 34 was proved on the port's RTL, which has not changed since, and row 24 survives as waived | | `mutants-top` |
+| mutant table: one-line RTL faults | 30, half in control logic | 33 rows: 30 drawn, 15 control and 15 data, and 3 placed by hand on the walk record's hart mask (rows 37 to 39, 1 control and 2 data) | | `mutants`, `mutants-top` (`dv/mutants/mutants.csv`) |
 | message model (`bg_fence_msg`) | no error, under 5 min | 1,377,288 states, no error, 41 s | | `model` |
 | pipeline model (`bg_stlb_pipe`) | no error, under 5 min | 332,352 states, no error, 160 s (beside other jobs) | | `model` |
 | QEMU cross-check | no disagreement | 6,157 accesses, none | | `test` (`dv/qemu`) |
 | Spike cross-check | no disagreement | 7,645 accesses (1,008 on 64 KiB pages and 1,272 on reserved N encodings), none | | `qemu` (`dv/qemu`, 20 passed in 57 s on one core) |
 | further seeds of `RandomTrafficTest` (1001 to 1510) and `FenceRandomTest` (2001 to 2150), each item from its own Verilator seed | no failure | 660 of 660 pass | 660 of 660 pass | `soak` (1,320 items in 35 min on 8 cores) |
-| cells after synthesis | none | 35,397 | 58,062 | `synth` |
-| cell area after synthesis (um2) | none | 5,464.4 | 10,204.6 | `synth` |
-| worst setup slack after synthesis, slow corner, 3.0 ns | 0 or more | +729.3 ps | +512.1 ps | `synth` |
+| cells after synthesis | none | 35,720 | 59,520 | `synth` |
+| cell area after synthesis (um2) | none | 5,493.3 | 10,327.5 | `synth` |
+| worst setup slack after synthesis, slow corner, 3.0 ns | 0 or more | +740.4 ps | +539.8 ps | `synth` |
 | `bg_tlb_top` equivalent to the release 1.0 RTL, `BG_ASAP7` defined, on the RTL of commit f9dc10e (not this RTL) | every partition proved | 12,496 of 12,496 proved, 1,084 s | 15,784 of 15,784 proved, 1,478 s | `equiv-release` |
 | synthesized netlist from X in Icarus, reset ending with `qreq_n` high: every control output known, then running | known | pass | pass | `gates` |
 | synthesized netlist from X in Icarus, reset ending with `qreq_n` low: every control output known, stopped with ports closed, running after `qreq_n` rises | known, and the Q-Channel states of the interface | pass | pass | `gates` |
 | synthesized netlist under `LatencyTest` | pass | pass, same figures as RTL | pass, same figures as RTL | `gates` |
 | layout: nets not routed | 0 | 0 | 0 | `pnr` |
 | layout: router DRC violations | 0 | 0 | 0 | `pnr` |
-| layout: worst setup slack, WC and BC, 3.0 ns | 0 or more | +432.8 ps, +816.5 ps | +234.7 ps, +850.5 ps | `pnr` |
-| layout: worst hold slack, WC and BC | 0 or more | +81.5 ps, +22.6 ps | +80.1 ps, +27.2 ps | `pnr` |
+| layout: worst setup slack, WC and BC, 3.0 ns | 0 or more | +373.9 ps, +859.6 ps | +244.3 ps, +764.8 ps | `pnr` |
+| layout: worst hold slack, WC and BC | 0 or more | +75.7 ps, +8.0 ps | +79.6 ps, +24.1 ps | `pnr` |
 | layout: ports with separate minimum and maximum delays | all | 831 of 831 | 831 of 831 | `pnr` |
-| layout: cells without fill, tap and tie cells, and timing repair buffers among them | none | 34,873, 3,116 | 57,880, 5,662 | `pnr` |
-| layout: core utilization and die | none | 41.4 %, 119.42 x 119.42 um | 41.3 %, 162.53 x 162.53 um | `pnr` |
+| layout: cells without fill, tap and tie cells, and timing repair buffers among them | none | 35,114, 2,850 | 59,000, 5,221 | `pnr` |
+| layout: core utilization and die | none | 41.3 %, 119.72 x 119.72 um | 41.3 %, 163.48 x 163.48 um | `pnr` |
 | routed netlist from X in Icarus, reset ending with `qreq_n` high and low | known, and the Q-Channel states of the interface | pass, both | pass, both | `gates-routed` |
 | routed netlist under `LatencyTest` | pass | pass, same figures as RTL | pass, same figures as RTL | `gates-routed` |
-| `.ci/run` on a clean clone of this code's last code commit, empty HOME | half an hour on eight cores (aim), under 100 minutes on two | six cores (`taskset -c 2-7`) beside a layout run on the machine's other cores and on some of the same ones: 421 passed, 0 failed, 1,240 s (20.7 min), with 408 test items passed and 8 marked known failures; Debian packages were already installed. No run on eight free cores or on two cores was made for this code. | | `.ci/run` (`make lint elab coverage formal mutants`) |
+| `.ci/run` on a clean clone of this code's last code commit, empty HOME | half an hour on eight cores (aim), under 100 minutes on two | two cores (`taskset -c 6-7`) beside layout and mutant runs on the other six: 424 passed, 0 failed, 5,990 s (99.8 min), with 411 test items passed and 6 marked known failures. The formal stage, one job at a time beside the tests from the start, took 5,924 s of it. No run on eight free cores was made for this code. | | `.ci/run` (`make lint elab coverage formal mutants`) |
 | lint waivers, coverage exclusions and timing exceptions, each with its reason | every one | 4 waivers in `rtl/bg_lint.vlt` (one for the IOMMU's tied miss tracker), 5 exclusions in `dv/coverage/exclusions.csv` (2 in the small build, 3 IOMMU default arms), 1 false path (`qreq_n`, synchronized) in `syn/constraints.sdc`, each with its reason | | `lint`, `coverage`, `pnr` |
 | corner cases of the requirements, each driven by a named test (see Verification, Top-level tests) | pass | pass | pass | `test` |
 | held response withdrawn by a fence of the other hart after its hart left the captured satp and wrote it back, alone and beside a walk from the other root's cached pointers 0 to 6 cycles later | the captured root's frame in every sub-case | 17 of 17 | 17 of 17 | `test` (`SatpReturnTest`) |
+| hart 0 reading a page that hart 1 has just walked from its own walk-cache pointers of another root under the same ASID, before hart 1's fence, at 31 offsets through hart 1's fetch port and 7 through its data port | hart 0's own root's frame on ports 1 and 0 in every sub-case | 38 of 38 | 38 of 38 | `test` (`CrossHartWalkCacheTest`) |
 | lint (Verilator `-Wall`, slang) and elaboration checks, each build | no warning, latch, loop, undriven or multiply driven net | pass | pass | `lint`, `elab` (in `.ci/run`) |
 
-The worst setup path after synthesis of the small build runs from `m_axi_rdata` through the
-walker's leaf and the miss tracker's fill into a micro-TLB entry. In the large build it runs
-from `satp` through the miss tracker's key compare and fill into a micro-TLB entry.
+The worst setup path after synthesis starts at `satp` in both builds. In the small build it
+ends in a micro-TLB's replacement state (`plru_q`), and in the large build in a micro-TLB
+entry.
 
 Both builds are laid out at their full sizes with `make pnr`, from one config and SDC. Every
 port is timed against the port clock, a virtual clock with a 211 ps source latency (the
 earliest clock arrival at the fast corner after clock tree synthesis of the small build at
 release 1.0), with a 40 ps minimum input delay and a 50 ps minimum output delay, so input and
 output hold are checked under one assumption about the neighbours' clock. Hold is repaired with
-a 20 ps margin (`HOLD_SLACK_MARGIN`). Clock tree synthesis inserts 1,099 hold buffers in the
-small build and 896 in the large one. The small build's layout on this RTL passes every check
-of the requirements at 3.0 ns: every net routed, no router DRC violation, no negative setup or
-hold slack at WC and BC, and separate minimum and maximum delays on all 831 ports. Its flow
-took 64 minutes with six threads, 37 minutes of it in detailed routing, which peaked at 13.4
-GB. Its narrowest figure is the hold slack at BC, +22.6 ps against the 20 ps repair margin. Its
-narrowest output hold slack is +46.7 ps at BC (`rsp_paddr`). The large build's layout on this
-RTL passes the same checks. Its flow ran from synthesis to global routing at two threads beside
-the IOMMU's layout (47 minutes), and its detailed routing took 52 minutes at six threads with a
-peak of 21.5 GB. Its narrowest figure is the setup slack at WC, +234.7 ps, on the path from
-`satp` through the miss tracker's key compare and fill into a micro-TLB entry, which the satp
-repair lengthened. Its narrowest output hold slack is +85.5 ps at BC (`rsp_paddr`).
+a 20 ps margin (`HOLD_SLACK_MARGIN`) before detailed routing. Clock tree synthesis inserts 953
+hold buffers in the small build and 2,191 in the large one. Both layouts on this RTL pass every
+check of the requirements at 3.0 ns: every net routed, no router DRC violation, no negative
+setup or hold slack at WC and BC, and separate minimum and maximum delays on all 831 ports. The
+small build's flow ran from synthesis to global routing at two threads beside the other two
+layouts (43 minutes), and its detailed routing took 91 minutes at four threads beside other
+jobs, with a peak of 13.1 GB. Its narrowest figure is the hold slack at BC, +8.0 ps, on the
+path from a walker's install register into the write data of a shared-TLB SRAM macro. That is
+not negative, but the routed parasitics took 12 ps of the repair margin there. Its narrowest
+output hold slack is +34.8 ps at BC (`rsp_paddr`). The large build's flow ran to global routing
+at three threads beside the other layouts (70 minutes), and its detailed routing took 69
+minutes at eight threads with a peak of 24.2 GB, which left little of the machine's memory. Its
+narrowest figure is the hold slack at BC, +24.1 ps. Its worst setup slack, +244.3 ps at WC, is
+on a path from `m_axi_rdata` into a micro-TLB entry, and its narrowest output hold slack is
++83.1 ps at BC (`m_axi_araddr`).
 
 ## IOMMU
 
@@ -360,12 +360,12 @@ and the tests in [IOMMU verification](doc/iommu_verification.rst).
 ### IOMMU results
 
 Figures from the tests (in the coverage pass, random initial state, checkers bound), `make
-coverage`, `make formal`, `make mutants`, `make synth`, `make pnr-iommu`, `make gates-iommu`
-and `make gates-routed-iommu` are on the RTL of this commit, and those of `make model` on the
-same channel model. `make mutants-top-iommu` and `make formal-extra` ran on the release 1.1
-RTL, before the repair of the port queue and the miss tracker, and were not rerun. Latencies
-are in cycles from the upstream AR or AW handshake to the first cycle with the downstream
-AxVALID high, with a PTE memory that answers 20 cycles after each AR transfer.
+coverage`, `make formal`, `make mutants`, `make mutants-top-iommu`, `make synth`, `make
+pnr-iommu`, `make gates-iommu` and `make gates-routed-iommu` are on the RTL of this commit, and
+those of `make model` on the same channel model. `make formal-extra` (`iommu_read_order_deep`)
+ran on the release 1.1 RTL, before the repair of the port queue and the miss tracker, and was
+not rerun. Latencies are in cycles from the upstream AR or AW handshake to the first cycle with
+the downstream AxVALID high, with a PTE memory that answers 20 cycles after each AR transfer.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -381,19 +381,20 @@ AxVALID high, with a PTE memory that answers 20 cycles after each AR transfer.
 | reads taken in the acceptance cycle and up to the core's done, then the page remapped | stale before the boundary, none after completion | stale up to offset 0, fresh from offset 1, drain at most 48 cycles | `test` (`CommandDrainTest`) |
 | accesses to an unmapped or remapped page's old frame after a command completes | 0 | 0 in 29 checks over 32 rounds (4 KiB, global and 2 MiB pages) | `test` (`RemapTest`) |
 | read held in the core while its device leaves its context and writes it back, then sent back by a command that does not cover it | the accepted context's frame | the accepted context's frame on each device | `test` (`ContextReturnTest`) |
+| display reading a page that the camera has just walked from its own walk-cache pointers of another root under the same PSCID, before the command that follows the camera's context change, at 32 offsets | the display's own root's frame for that read and its next read of the page, in every case | 32 of 32 | `test` (`CrossDeviceWalkCacheTest`) |
 | channel ordering model's counterexamples as directed tests | pass | 5 of 5 pass | `test` (`OrderingCounterexampleTest`) |
 | fault causes 256, 260, 1, 5, 7, 12, 13, 15 and their records | the model's | all as predicted, queue keeps the first 8 of 12 with overflow set | `test` (`FaultTest`) |
 | Q-Channel request with a read open, W owed, a walk in flight or a command running; idle | deny; accept | deny in each, accept when idle, 3 fresh PTE reads after wake, registers and records kept | `test` (`QChannelTest`) |
 | resets under traffic with walks, downstream transactions and a command open | no failure, every handshake low in reset | 12 resets, pass | `test` (`ResetTest`) |
-| random traffic with page-table changes and commands, seeds 301 to 303 | the model agrees | 2,880 transactions, 189 error responses, 56 commands, pass | `test` (`RandomTest`) |
+| random traffic with page-table changes and commands, seeds 301 to 303 | the model agrees | 2,880 transactions, 266 error responses, 74 commands, pass | `test` (`RandomTest`) |
 | streaming, 16 KiB read and 8 KiB written under backpressure on every channel | none | 2,986 cycles | `test` (`StreamingTest`) |
 | channel ordering model (`bg_iommu_channel`) | no error, under 5 min | 104,943 states, no error, 57 s | `model` |
 | IOMMU formal jobs in CI, each with its depth | every job PASS | unbounded: `iommu_read_order` and `iommu_write_order` (PDR, per-ID order, error hand-off, drain: no older or stale translation issued or open after completion, no response twice), `iommu_read_bound_free` (PDR, see below), `iommu_regs` and `iommu_slice` (k-induction); bounded: `iommu_write_routing` (10 cycles), `iommu_resp` and `iommu_wdata` (20 cycles); covers: `iommu_read_order_cover`, `iommu_write_order_cover` (8 steps), `iommu_resp_cover`, `iommu_wdata_cover` | `formal` |
 | IOMMU formal job outside CI | PASS | `iommu_read_order_deep` (PDR, unbounded, four open transactions, 198 to 315 s) | `formal-extra` |
 | IOMMU mutants (30 rows, 15 control, 15 data) against the unit tests | each killed, proved equivalent or waived, at most 2 waived | 28 killed by the unit tests, 2 waived (rows 20 and 28, unread reset values) | `mutants` (`dv/mutants/iommu_mutants.csv`) |
-| IOMMU mutants against the top-level tests | each killed or listed | 28 killed (20 by an assertion, 7 by the scoreboard or a register check, 1 by the watchdog); rows 12 and 26 survived the first run and are killed by `RegisterMapTest`, written for them; the waived rows 20 and 28 survive | `mutants-top-iommu` |
-| cells and area after synthesis | none | 65,876 cells, 9,481.5 um2 | `synth` (`synth-iommu`, and the synthesis step of `pnr-iommu`) |
-| worst setup slack after synthesis, slow corner, 3.0 ns | 0 or more | +676.8 ps (from `pte_axi_rdata` through a walker's leaf into a micro-TLB entry), so no path needed pipelining | `synth` (`synth-iommu`) |
+| IOMMU mutants against the top-level tests | each killed or listed | 28 killed (21 by an assertion, 7 by the scoreboard or a register check), and the waived rows 20 and 28 survive. Rows 12 and 26 had survived the tests before `RegisterMapTest`, which was written for them | `mutants-top-iommu` |
+| cells and area after synthesis | none | 69,737 cells, 9,763.1 um2 | `synth` (`synth-iommu`, and the synthesis step of `pnr-iommu`) |
+| worst setup slack after synthesis, slow corner, 3.0 ns | 0 or more | +584.9 ps (from `pte_axi_rresp` into a micro-TLB entry), so no path needed pipelining | `synth` (`synth-iommu`) |
 | ports with minimum and maximum delays after synthesis | all | 1,496 of 1,496 | `synth` (`synth-iommu`) |
 | lint and elaboration of the IOMMU with its checkers | no warning, latch, loop, undriven or multiply driven net | pass | `lint`, `elab` |
 | every read answered once: a last R beat only for an open ID, and each step of the oldest open read within 3 + (ARLEN + 1) cycles that no neighbour blocks (at most 4 steps) | a bound, proved | PASS, PDR, unbounded, ID width 1, lengths 0 and 1, three open, every neighbour free (368 to 792 s) | `formal` (`iommu_read_bound_free`) |
@@ -403,23 +404,23 @@ AxVALID high, with a PTE memory that answers 20 cycles after each AR transfer.
 | line and branch coverage of the IOMMU's own RTL (`rtl/iommu/*.sv`), 3 exclusions | 90 % | 100.0 % (339/339) lines, 99.3 % (139/140) branches | `coverage` |
 | IOMMU cover points (`bg_iommu_cover`) | each hit | 72 of 72 | `coverage` (`CornerCoverTest` hits every one) |
 | layout, whole: nets not routed, router DRC violations | 0, 0 | 0, 0 | `pnr` (`pnr-iommu`) |
-| layout: worst setup slack, WC and BC, 3.0 ns | 0 or more | +420.4 ps, +761.2 ps | `pnr` (`pnr-iommu`) |
-| layout: worst hold slack, WC and BC | 0 or more | +68.3 ps, +28.6 ps | `pnr` (`pnr-iommu`) |
-| layout: worst hold slack of an output, WC and BC | 0 or more | +260.2 ps, +67.0 ps (`m1_axi_wdata`) | `pnr` (`pnr-iommu`) |
+| layout: worst setup slack, WC and BC, 3.0 ns | 0 or more | +450.6 ps, +802.5 ps | `pnr` (`pnr-iommu`) |
+| layout: worst hold slack, WC and BC | 0 or more | +56.6 ps, +26.3 ps | `pnr` (`pnr-iommu`) |
+| layout: worst hold slack of an output, WC and BC | 0 or more | +192.1 ps (`pte_axi_rready`), +69.8 ps (`m1_axi_wdata`) | `pnr` (`pnr-iommu`) |
 | layout: ports with separate minimum and maximum delays | all | 1,496 of 1,496 | `pnr` (`pnr-iommu`) |
-| layout: cells without fill, tap and tie cells, and timing repair buffers among them | none | 69,416, 9,030 | `pnr` (`pnr-iommu`) |
-| layout: core utilization and die | none | 43.0 %, 155.96 x 155.96 um | `pnr` (`pnr-iommu`) |
+| layout: cells without fill, tap and tie cells, and timing repair buffers among them | none | 73,389, 8,954 | `pnr` (`pnr-iommu`) |
+| layout: core utilization and die | none | 42.9 %, 158.23 x 158.23 um | `pnr` (`pnr-iommu`) |
 | synthesized and routed netlists from X in Icarus, reset ending with `qreq_n` high and low: every handshake, `pready`, `irq` and Q-Channel output known, payload known under its valid, then running | known, and the Q-Channel states of the interface | pass, pass | `gates-iommu`, `gates-routed-iommu` |
 | synthesized and routed netlists under `GateTest` (micro-TLB hit, shared-TLB hit, walk, error responses with records, W drop, command) | pass | pass, pass, with the RTL's figures (1, 3 and 66 cycles, command seen done in 9) | `gates-iommu`, `gates-routed-iommu` |
 
 The IOMMU is laid out whole by `make pnr-iommu`, from its own config (`syn/iommu`) and the SDC
 that the TLB block uses, so its ports have the same budgets and its only timing exception is
-the false path from the synchronized `qreq_n`. Clock tree synthesis inserts 5,530 hold
-buffers. The flow ran from synthesis to global routing at two threads beside another layout
-(1 hour 37 minutes), and detailed routing and the stages after it at eight threads, 47 minutes
-of it in detailed routing, which peaked at 23.3 GB with about 1.5 GB in swap. No path needed
-pipelining or an RTL change. The narrowest figure is the hold slack at BC, +28.6 ps against
-the 20 ps repair margin.
+the false path from the synchronized `qreq_n`. Clock tree synthesis inserts 5,379 hold buffers.
+The flow ran from synthesis to global routing at three threads beside the TLB layouts (71
+minutes), and detailed routing and the stages after it at eight threads, 69 minutes of it in
+detailed routing, which peaked at 24.3 GB with about 1.2 GB in swap. No path needed pipelining
+or an RTL change. The narrowest figure is the hold slack at BC, +26.3 ps against the 20 ps
+repair margin.
 
 ## L2
 
@@ -539,7 +540,7 @@ limit of a measurement, with its reason. The tests that fail are marked in
 | item | reason |
 |---|---|
 | response bound at build sizes | The `*_bound` and `*_bound_walkers` jobs prove 568 cycles with one walker and 562 with two, at the `progress` sizes, with a memory that answers within 2 cycles and responses taken at once. The count of cycles with no free walker is an argument over proved limits, not a proof. The build sizes and slower subordinates are checked in simulation only, by the concurrent twins of the bound properties. The queued-stage twins follow the one-walker job in the small build and the two-walker job in the large build, and their free-cycle limit at two walkers (60 cycles) rests on the job's retry-round argument with the grant wait of `a_grant_bound`, not on a proof at the build sizes (see Verification, Simulation twins). With the walkers tied to the harts, as in the IOMMU, `miss_tracker_bound_tied` proves a fill bound of 130 cycles, inside the 187 cycles that `port_bound_walkers` assumes, so the 562-cycle bound holds there too. The tied limits of the simulation twins in the IOMMU (one start on the own walker and 30 free cycles for a queued request, a 130-cycle fill window and a 391-cycle response bound) are derived from these proofs, not proved at the IOMMU's sizes. |
-| top-level mutants outside CI | The 16 TLB rows caught by a top-level test, the proofs of rows 33 and 34 and the IOMMU's 30 rows run with `make mutants-top`, outside CI, because they take most of the mutant time on two cores. The 16 TLB rows ran on shipped RTL equal to this commit's, in one run of 46 minutes on two shared cores, before the two-walker queued-stage twins were added to the bound checker and before the corner-case tests, and were not run again. The IOMMU's rows ran on this commit's RTL in 26 minutes with two jobs, before `RegisterMapTest` existed, so their recorded first failing test comes from the 14 tests of that run; rows 12 and 26 were then run again with `RegisterMapTest` in the list. |
+| top-level mutants outside CI | The 19 TLB rows caught by a top-level test, the proofs of rows 33 and 34 and the IOMMU's 30 rows run with `make mutants-top`, outside CI, because they take most of the mutant time on two cores. On this RTL the TLB rows ran a few at a time with `scripts/mutants.py run`, beside layout runs, and not as one `make mutants-top` run, and row 34 was proved on the port's RTL, which has not changed since. The IOMMU's rows ran on this RTL with `make mutants-top-iommu` at two jobs, in under 30 minutes beside layout runs. |
 | mutant 34 proved by an sby miter | The requirements name eqy or mcy for equivalence proofs. eqy stopped undecided after 400 s on row 34, so it is proved with SymbiYosys instead, by k-induction on a miter of the port and its mutated copy that asserts equal outputs and equal state apart from the passthrough flag of an empty queue entry. The miter runs with 2 micro-TLB entries, not at the build sizes. Two faults planted in the mutated copy made the miter fail at step 1. |
 | late covers of `progress_reach` | The covers at step 24 need their event at or after that step only, so a trace may leave the block idle at first (the late response's only walk starts at step 18). They show events at step 24, not a long run of traffic, and no cover past step 24 was run. |
 | walk latency behind busy walkers | The requirements give 70 cycles from the miss for a three-level walk. A request that finds a free walker or a walk of its own page gets its response within 70 cycles (66 and 67 in `LatencyTest`), but a miss of another page that waits for a busy walker gets its response when that walker is free and has walked, at 134, 181 and 228 cycles in the small build and 114 and 115 in the large build for four pages missed in one cycle. The interface states the 70-cycle figure for requests that find a free walker or an equal walk (see Design review, row T4). |
@@ -551,16 +552,16 @@ limit of a measurement, with its reason. The tests that fail are marked in
 | Murphi models | The models leave out global entries, the walk cache, Svnapot, the superpage flags and PTE changes, the message model has one port per hart and one walker, and the join of a waiting request to a new walk is not reached in the pipeline model (see Ordering and replay, What the models leave out). |
 | coverage counters | Verilator 5.052 generates no counter for the case arms of `vpn_mask` in `bg_pkg` and `vpn_part` in `bg_ptw`, so seven lines read zero in every run and count as missed. Toggle, expression and FSM coverage are not measured. |
 | gate-level scope | `make gates` runs the synthesized netlists with zero delay and no SDF. The walk and lookup counters need internal nets, so they are off in gate-level runs. The IOMMU's netlists run `GateTest` without the bound checkers, which are not part of a netlist. Their RLAST, WLAST, RRESP and BRESP come from register-slice payload flops without reset, so the reset check holds them known only while their valid is high. |
-| CI time on eight cores | The half-hour aim is stated for eight cores. The run of this code had six cores, shared with a layout run, and its Debian packages were already installed, so its 20.7 minutes are not a clean figure. No run on eight free cores or on two cores was made for this code. The L2's 92 test items took 785 s of worker time, which is about 100 s of the test stage on eight workers. The tests run once, in the coverage pass, and the proofs run beside the tests and the mutants from the start. |
+| CI time | The half-hour aim is stated for eight cores, and no run of this code on eight free cores was made. The run on two cores took 99.8 minutes, just inside the 100 minutes for two, beside layout and mutant runs on the machine's other cores, and its longest stage was the formal jobs, which run one at a time on two cores. The L2's 92 test items took 1,502 s of worker time in that run. The tests run once, in the coverage pass, and the proofs run beside the tests and the mutants from the start. |
 | satp departure checks | The port's departure bit is checked through its use: the miss tracker's checker asserts that a slot whose hart has left its satp takes no shared-TLB hit, makes no walk-cache probe and joins or takes only a walk from the root, and the miss-tracker proofs take the bit as a free input. No assertion or proof checks the bit itself against the satp history of its entry. `SatpReturnTest` and `ContextReturnTest` check the outcome at the ports. |
 | walks beside a walk of one key | A request of a hart that the starting walk-cache entry was not cached for, and a request whose hart has left its satp since its transfer, each start their own walk beside a walk of their key that started from a walk-cache entry, so that page and satp are walked twice at once, as the Bluegrass-TLB interface states (Misses). The walk counter excuses these two cases. |
 | `SatpReturnTest` in the small build | With one walker, the older held request always keeps the walker, so the other port joins its root walk and the side-by-side walk of the second case never happens in the small build. It happens in 10 of the 14 offsets in the large build, and the answer of the held request is checked at every offset in both builds. |
 | `ContextReturnTest` sequence | The IOMMU cannot hold a read in the core across a command, because a command completes only after every older transaction. The test therefore switches the device to the second context before the held read's walk reads its first PTE, with no command between, and sends the read back with a command that does not cover it after the device has written its first context back. |
-| layout commit | Both builds and the IOMMU were laid out from commit 5ec8c53, whose RTL, configs and SDC equal this commit's, and not from this commit itself. No equivalence check of the synthesized netlists against the release ones was run. |
+| layout commit | Both builds and the IOMMU were laid out from commit af10466, whose RTL, flow configs and SDC equal this commit's, and not from this commit itself. |
 | IOMMU coverage | One branch of `bg_iommu_resp` (line 183, the write error state waiting while the B slice is full) is never taken. The address channel hands off an error only once every issued transaction of its channel has completed, so the B slice should then be empty, but this was not proved, and the branch stays in the count. The core's units inside the IOMMU are reported apart for information and held to the target in the TLB block's rows. 17 of the core's cover points cannot be reached in the IOMMU, because commands use only the first fence port. |
 | IOMMU proof sizes | The IOMMU channel proofs run at ID width 1, burst lengths 0 and 1 and at most three open transactions (four in `iommu_read_order_deep`), with 2 page-number bits and 2 data bits free, against 16 open transactions in the design. W routing (`iommu_write_routing`) is bounded at 10 cycles, the W router and response unit jobs at 20 cycles. That every transaction is answered is proved for the read channel only (`iommu_read_bound_free`), and in cycles that no neighbour blocks, not in plain cycles. A read job that assumed neighbours answering within 2 cycles and a write job in the unblocked form each ran over 20 minutes in PDR without a result, and a BMC of the write job found no counterexample up to step 12. Neither was kept, so the write channel's bound is checked in simulation only. Whether 3 is the least step constant was not found, and the per-transaction totals, 4 x (AxLEN + 5) cycles for a read and 6 x (AxLEN + 5) for a write, are an argument over the proved step bound. |
 | IOMMU unit testbenches | The unit testbenches of the address channel, the W router, the response unit and the register file check against models that their designers wrote from the same rules as the RTL, so those models are not independent. The reference model and the top-level tests in `dv/iommu` were written from the documents alone. |
-| IOMMU mutants | Rows 20 and 28 are waived (reset values that are never read), which uses both waivers of that table. They also survive every top-level test, which is consistent with the waiver but no proof, and no equivalence proof was run for them. Of the 20 top-level kills by an assertion, 11 came from a unit's own checker bound inside the top level, and whether the scoreboard would have failed later was not measured. |
+| IOMMU mutants | Rows 20 and 28 are waived (reset values that are never read), which uses both waivers of that table. They also survive every top-level test, which is consistent with the waiver but no proof, and no equivalence proof was run for them. Of the 21 top-level kills by an assertion, 10 came from a unit's own checker bound inside the top level, and whether the scoreboard would have failed later was not measured. |
 | IOMMU command timing in tests | The DMA tests see a command's completion at the STATUS read that finds CMD_BUSY clear, a few cycles late, and `CommandFormsTest` bounds the drain by the run of PTE port activity, which includes newer transactions (its slack is never below 10 cycles). The drain rule is checked exactly by the channel proofs and the order checkers, not by these tests. |
 | L2 units not in the top | The I/O port (`bg_l2_io`) and maintenance (`bg_l2_maint`) are not built. Until they are, no transfer is taken on `io_axi` (its ready outputs are low), and a MAINT_CMD write sets MAINT_BUSY, which never clears, so MAINT_DONE is never set and every later MAINT_CMD write sets CMD_ERROR. A program that waits for MAINT_BUSY to clear waits for ever. The Q-Channel does not count that command as running. Without flush all, a line that is dirty in the L2 stays dirty until it is evicted, and the Q-Channel denies every request while any line is dirty. Design review rows L2 (I/O write order) and L5 (flush-all time) have no test yet for this reason. |
 | L2 error record | The entry table reports probe answers and GrantAcks that no entry expects, but the link checkers bound in the top stop a top-level test at such a message, so these events are raised only in the entry table's unit testbench, which has no register file. A stray GrantAck has no address and is recorded at address 0.  |
@@ -572,7 +573,7 @@ limit of a measurement, with its reason. The tests that fail are marked in
 | L2 protocol models | The message model runs with queues of depth one, one A request per core at a time, two data values and no PutPartialData, errors, maintenance or I/O burst order, and the pipeline model with one set, three lines and two entries (see Bluegrass L2 interface, Protocol model). The message model took 203 s of its five minutes on a loaded machine, and its C compile takes about 80 s more. The planted-fault copies of the models were not committed. |
 | L2 layout | The L2 has been synthesized once (`make synth-l2`, 16 minutes on two cores) and not laid out, so no `make pnr`, hold or gate-level figure exists for it. The synthesis slack is before placement, with an ideal clock and no wire load, and was measured with the earlier port budgets (ports timed against the ideal `clk` edge with a 250 ps minimum input delay), not against the port clock. |
 | L2 retry path | A miss whose set has no way free of active entries is sent back to its port. With no more entries than ways, as in both configurations, this cannot happen, because the entry table is then full and no A request enters. The retry path is run only by the pipeline's unit testbench, in a configuration with 8 entries and 4 ways. |
-| IOMMU layout memory | Detailed routing of the whole IOMMU peaked at 23.3 GB with eight threads, with about 1.5 GB in swap beside a placement run (22.7 GB at six threads before), close to the 24 GB of the machine, so jobs beside it must stay small, or the router must run with fewer threads. |
-| IOMMU stimulus limits | Only `ID_WIDTH` 4 is simulated. The random test changes a pointer PTE only while no transaction under it is queued or open, and uses those pages again only after a PSCID-only or global command has completed, so a walk racing a pointer write and a pointer change followed by a command with an address are not exercised, and the model's one-image walk relies on this. Most fault records of the random test can be made anywhere in a window of up to 199 cycles (5 of 269 have an exact cycle), so there the order of records of different channels is checked only where the windows and the register reads fix it. The order of walk-fault records made close together is printed, not checked, and "about 135" cycles for a device's second walk is checked as at most 140. |
+| layout memory | Detailed routing at eight threads peaked at 24.3 GB for the IOMMU, with about 1.2 GB in swap, and at 24.2 GB for the large build, close to the 24 GB of the machine, so jobs beside either must stay small, or the router must run with fewer threads. |
+| IOMMU stimulus limits | Only `ID_WIDTH` 4 is simulated. The random test changes a pointer PTE only while no transaction under it is queued or open, and uses those pages again only after a PSCID-only or global command has completed, so a walk racing a pointer write and a pointer change followed by a command with an address are not exercised, and the model's one-image walk relies on this. Most fault records of the random test can be made anywhere in a window of up to 199 cycles (5 of 266 have an exact cycle), so there the order of records of different channels is checked only where the windows and the register reads fix it. The order of walk-fault records made close together is printed, not checked, and "about 135" cycles for a device's second walk is checked as at most 140. |
 | IOMMU ordering model timing | The requirements ask for the channel ordering to be model-checked before its RTL is written. The rules were fixed first, and the model and the front end's RTL were written from them side by side. The first model run ended a few minutes after the front end's first RTL commit. It found no counterexample to the rules, and the RTL was not changed because of it. |
 | IOMMU upstream masters | The upstream DMA masters are built on cocotbext-axi's AXI channel sources and sinks rather than its `AxiMaster`, because `AxiMaster` splits every burst at a 4 KiB boundary (a crossing burst is the stimulus of cause 260) and cannot hold W back from its AW. Downstream, cocotbext-axi's `AxiRam` answers. |
