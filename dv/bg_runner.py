@@ -16,6 +16,12 @@ L2_DIR = ROOT / "dv" / "l2"
 
 # FILE LISTS
 TOP_FILE_LISTS = ["rtl/bg_tlb.f", "rtl/bg_check.f"]
+# The flow reads the RTL with BG_ASAP7 defined, which tiles the shared TLB's RAM from ASAP7
+# fakeram macros and takes the library's clock gate for the walkers. The macro-model builds
+# simulate that RTL with the macro models of rtl/asap7 and the clock-gate model of dv/gates.
+ASAP7_SOURCES = sorted((ROOT / "rtl" / "asap7").glob("*.sv")) + \
+    [ROOT / "dv" / "gates" / "bg_icg_model.sv"]
+ASAP7_OPTIONS = ["+define+BG_ASAP7"]
 IOMMU_FILE_LISTS = ["rtl/bg_iommu.f", "rtl/bg_iommu_check.f"]
 IOMMU_TOP = "bg_iommu_top"
 L2_FILE_LISTS = ["rtl/bg_l2.f", "rtl/bg_l2_check.f"]
@@ -293,16 +299,22 @@ def check_results(results, name, expected=None):
 
 
 # TOP LEVEL
-def build_top(build):
+def top_name(build, asap7):
+    """Folder name of a build of bg_tlb_top, with or without the ASAP7 macro models."""
+    return f"top_{build}_asap7" if asap7 else f"top_{build}"
+
+
+def build_top(build, asap7=False):
     """Build bg_tlb_top once per run, also across pytest-xdist workers and coverage jobs."""
-    build_dir = build_root() / f"top_{build}"
+    name = top_name(build, asap7)
+    build_dir = build_root() / name
     run_id = os.environ.get("BG_RUN_ID",
                             os.environ.get("PYTEST_XDIST_TESTRUNUID", f"process-{os.getpid()}"))
     stamp_text = f"{run_id} coverage={int(coverage_mode())}"
-    if build in _built:
+    if name in _built:
         return build_dir
     build_dir.parent.mkdir(parents=True, exist_ok=True)
-    with open(build_dir.parent / f"top_{build}.stamp.lock", "w") as lock:
+    with open(build_dir.parent / f"{name}.stamp.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         stamp = build_dir / "built_for"
         if not stamp.exists() or stamp.read_text() != stamp_text:
@@ -312,21 +324,26 @@ def build_top(build):
                 more_sources, more_options = read_file_list(file_list)
                 sources += more_sources
                 options += more_options
+            if asap7:
+                sources += ASAP7_SOURCES
+                options += ASAP7_OPTIONS
             build_model("bg_tlb_top", sources, build_dir, BUILD_PARAMETERS[build], options)
             stamp.write_text(stamp_text)
-    _built.add(build)
+    _built.add(name)
     return build_dir
 
 
-def run_top(build, test_module, testcase, seed=None, env=None, verilator_seed=VERILATOR_SEED):
+def run_top(build, test_module, testcase, seed=None, env=None, verilator_seed=VERILATOR_SEED,
+            asap7=False):
     """Run one cocotb test on a build of bg_tlb_top and fail unless it ran and passed.
 
     A seed is handed to the test as BG_SEEDS and gets its own test folder. The Verilator seed
-    sets the random initial state.
+    sets the random initial state. With asap7 set, the build is the one with the ASAP7 macro
+    models, and the test sees the sizes of the named build.
     """
-    build_dir = build_top(build)
+    build_dir = build_top(build, asap7)
     folder = testcase if seed is None else f"{testcase}_seed{seed}"
-    test_dir = build_root() / f"top_{build}_runs" / folder
+    test_dir = build_root() / f"{top_name(build, asap7)}_runs" / folder
     extra_env = {"BG_BUILD": build}
     if seed is not None:
         extra_env["BG_SEEDS"] = str(seed)
@@ -334,7 +351,8 @@ def run_top(build, test_module, testcase, seed=None, env=None, verilator_seed=VE
     (test_dir / "metrics.txt").unlink(missing_ok=True)
     results = run("bg_tlb_top", build_dir, test_dir, test_module, [testcase],
                   verilator_seed=verilator_seed, extra_env=extra_env)
-    check_results(results, f"{folder} ({build} build)", expected=1)
+    label = f"{build} build with the ASAP7 macro models" if asap7 else f"{build} build"
+    check_results(results, f"{folder} ({label})", expected=1)
     return test_dir
 
 
