@@ -233,11 +233,14 @@ def read_file_list(name):
     return sources, options
 
 
-def build_model(toplevel, sources, build_dir, parameters=None, options=(), timescale=None):
+def build_model(toplevel, sources, build_dir, parameters=None, options=(), timescale=None,
+                coverage=None):
     """Verilator build with the project's options, under a lock shared by every process."""
     build_dir = Path(build_dir)
     build_dir.parent.mkdir(parents=True, exist_ok=True)
-    arguments = list(options) + BUILD_ARGS + (COVERAGE_ARGS if coverage_mode() else [])
+    if coverage is None:
+        coverage = coverage_mode()
+    arguments = list(options) + BUILD_ARGS + (COVERAGE_ARGS if coverage else [])
     with open(build_dir.parent / f"{build_dir.name}.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         get_runner("verilator").build(
@@ -253,14 +256,16 @@ def build_model(toplevel, sources, build_dir, parameters=None, options=(), times
 
 
 def run(toplevel, build_dir, test_dir, test_module, testcases=None, seed=SEED,
-        verilator_seed=VERILATOR_SEED, extra_env=None):
+        verilator_seed=VERILATOR_SEED, extra_env=None, coverage=None):
     """Run cocotb tests on a built model and return the results file."""
     test_dir = Path(test_dir)
     test_dir.mkdir(parents=True, exist_ok=True)
     results = test_dir / "results.xml"
     results.unlink(missing_ok=True)
     plusargs = PLUSARGS + [f"+verilator+seed+{verilator_seed}"]
-    if coverage_mode():
+    if coverage is None:
+        coverage = coverage_mode()
+    if coverage:
         (test_dir / COVERAGE_FILE).unlink(missing_ok=True)
         plusargs.append(f"+verilator+coverage+file+{test_dir / COVERAGE_FILE}")
     try:
@@ -281,7 +286,7 @@ def run(toplevel, build_dir, test_dir, test_module, testcases=None, seed=SEED,
     return results
 
 
-def check_results(results, name, expected=None):
+def check_results(results, name, expected=None, coverage=None):
     """Fail unless the run left results, every test in them passed and, for coverage, data."""
     results = Path(results)
     assert results.exists(), f"{name} left no results"
@@ -294,7 +299,9 @@ def check_results(results, name, expected=None):
         if failure is None:
             failure = case.find("error")
         assert failure is None, f"{name}: {case.get('name')} failed: {failure.get('message')}"
-    if coverage_mode():
+    if coverage is None:
+        coverage = coverage_mode()
+    if coverage:
         assert (results.parent / COVERAGE_FILE).exists(), f"{name} wrote no coverage data"
 
 
@@ -304,13 +311,20 @@ def top_name(build, asap7):
     return f"top_{build}_asap7" if asap7 else f"top_{build}"
 
 
+def top_coverage(asap7):
+    """The macro-model builds compile other branches of the RAM wrapper and the clock gate than
+    the builds that the coverage rows count, so they are built without coverage."""
+    return coverage_mode() and not asap7
+
+
 def build_top(build, asap7=False):
     """Build bg_tlb_top once per run, also across pytest-xdist workers and coverage jobs."""
     name = top_name(build, asap7)
     build_dir = build_root() / name
     run_id = os.environ.get("BG_RUN_ID",
                             os.environ.get("PYTEST_XDIST_TESTRUNUID", f"process-{os.getpid()}"))
-    stamp_text = f"{run_id} coverage={int(coverage_mode())}"
+    coverage = top_coverage(asap7)
+    stamp_text = f"{run_id} coverage={int(coverage)}"
     if name in _built:
         return build_dir
     build_dir.parent.mkdir(parents=True, exist_ok=True)
@@ -327,7 +341,8 @@ def build_top(build, asap7=False):
             if asap7:
                 sources += ASAP7_SOURCES
                 options += ASAP7_OPTIONS
-            build_model("bg_tlb_top", sources, build_dir, BUILD_PARAMETERS[build], options)
+            build_model("bg_tlb_top", sources, build_dir, BUILD_PARAMETERS[build], options,
+                        coverage=coverage)
             stamp.write_text(stamp_text)
     _built.add(name)
     return build_dir
@@ -350,9 +365,10 @@ def run_top(build, test_module, testcase, seed=None, env=None, verilator_seed=VE
     extra_env.update(env or {})
     (test_dir / "metrics.txt").unlink(missing_ok=True)
     results = run("bg_tlb_top", build_dir, test_dir, test_module, [testcase],
-                  verilator_seed=verilator_seed, extra_env=extra_env)
+                  verilator_seed=verilator_seed, extra_env=extra_env,
+                  coverage=top_coverage(asap7))
     label = f"{build} build with the ASAP7 macro models" if asap7 else f"{build} build"
-    check_results(results, f"{folder} ({label})", expected=1)
+    check_results(results, f"{folder} ({label})", expected=1, coverage=top_coverage(asap7))
     return test_dir
 
 

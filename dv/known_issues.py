@@ -2,7 +2,7 @@ import pytest
 
 # Top-level tests that fail on the design as it stands. Each stays in the suite and is listed
 # with its reason in the known-issues table of the README. A test name of "*" marks every test
-# of the module in that build.
+# of the module in that build. The runs on the BG_ASAP7 builds have the key top_tests_asap7.
 MAINTENANCE = "the L2's maintenance unit is not built, so a flush all never completes"
 Q_CHANNEL = ("the L2 answers a Q-Channel request two cycles after its ports close, not one, and "
              "the I/O port, which is not built, neither raises qactive nor takes a transfer")

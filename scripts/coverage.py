@@ -58,10 +58,6 @@ RUN_FOLDERS = {
     "top_small_runs": ("small", "merged"),
     "top_large_runs": ("large", "merged"),
     "iommu_runs": ("iommu", "iommu core"),
-    # The builds with the ASAP7 macro models compile other branches of the RAM wrapper and the
-    # clock gate than the rows' builds, so their data counts in no row.
-    "top_small_asap7_runs": (),
-    "top_large_asap7_runs": (),
 }
 
 
