@@ -2,13 +2,16 @@ import json
 import random
 from bisect import bisect_left
 from collections import Counter
+from itertools import permutations
 from pathlib import Path
 
 import pyuvm
 
 from bg_model import sv39
-from bg_model.sv39 import ACCESS_EXECUTE, ACCESS_READ, FAULT_NONE, PRIV_S, PRIV_U
-from bg_top_tb import INSTALL_WAIT, LOOKUPS_IN_ALL, NUM_HARTS, NUM_PORTS, metric
+from bg_model.sv39 import (ACCESS_EXECUTE, ACCESS_READ, FAULT_NONE, PRIV_S, PRIV_U, PTE_A,
+                           PTE_D, PTE_R, PTE_U, PTE_V, PTE_W, PTE_X)
+from bg_top_tb import INSTALL_WAIT, LOOKUPS_IN_ALL, NUM_HARTS, NUM_PORTS, VPN_WIDTH, metric
+from fence_tests import Tables
 from top_tests import FORMS, TIMEOUT_MS, BgTest, Traffic, fence_item, make_image, request
 
 CASES = json.loads((Path(__file__).resolve().parents[1] / "tests" / "cases" /
@@ -21,6 +24,7 @@ ANSWER_AFTER_PRESENT = 2
 UTLB_HIT_LATENCY = 1
 STLB_HIT_LATENCY = 3
 PRIORITY_WAIT = 8   # a leaf that has waited this long for its write goes ahead of lookups
+LEAF_PERMISSIONS = (PTE_R, PTE_R | PTE_W, PTE_R | PTE_X, PTE_X, PTE_R | PTE_W | PTE_X)
 
 
 # BASE
@@ -644,3 +648,123 @@ class MicroTlbReplacementTest(MissTest):
             if len(chosen) == count:
                 return chosen
         raise AssertionError(f"image has {len(chosen)} usable 4 KiB pages, {count} needed")
+
+
+# SHARED-TLB FILL
+@pyuvm.test(timeout_time=TIMEOUT_MS * 3, timeout_unit="ms")
+class SharedTlbFillTest(MissTest):
+    """Fill every way of every shared-TLB set by walks, then hit every page from another port."""
+
+    async def body(self):
+        settings = self.settings
+        env = self.env
+        sb = env.scoreboard
+        build = self.build
+        rng = random.Random(settings["seed"])
+        tables = Tables()
+        self.satp = tables.space(settings["asid"])
+        root = sv39.satp_ppn(self.satp) << 12
+
+        def read_pte(address):
+            return tables.words.get(address & ~0x7, 0), True
+
+        # Exactly STLB_WAYS pages per set, with random tags, frames and flags
+        pages = []
+        vpns = set()
+        frames = set()
+        for index in range(build.stlb_sets):
+            placed = 0
+            while placed < build.stlb_ways:
+                vpn = rng.getrandbits(VPN_WIDTH) // build.stlb_sets * build.stlb_sets + index
+                frame = rng.getrandbits(sv39.PTE_PPN_MASK.bit_length())
+                if vpn in vpns or frame in frames:
+                    continue
+                placed += 1
+                vpns.add(vpn)
+                frames.add(frame)
+                flags = PTE_V | PTE_A | rng.choice(LEAF_PERMISSIONS)
+                flags |= rng.choice((0, PTE_U)) | rng.choice((0, PTE_D))
+                leaf = tables.entry(root, vpn << 12, 0)
+                tables.words[leaf] = sv39.make_pte(frame, flags)
+                priv = PRIV_U if flags & PTE_U else PRIV_S
+                pages.append({"vaddr": vpn << 12, "set": index, "leaf": leaf, "priv": priv})
+
+        # Reads with MXR set are allowed on every leaf above
+        for page in pages:
+            if sv39.translate(read_pte, self.satp, page["vaddr"], ACCESS_READ, page["priv"], 0,
+                              1).fault != FAULT_NONE:
+                raise AssertionError(f"model faults the read of {page['vaddr']:#x}")
+
+        env.satp = [self.satp, self.satp]
+        await self.start(tables, settings["memory_latency"], settings["seed"])
+        for agent in env.ports:
+            agent.keep_history = True
+
+        # Fill through all four ports
+        rng.shuffle(pages)
+        fill_start = env.cycle
+        for number, page in enumerate(pages):
+            page["fill_port"] = number % NUM_PORTS
+            env.ports[page["fill_port"]].items.append(self.read(page, rng))
+        await self.drain(len(pages) * settings["cycles_per_walk"])
+        await env.wait_cycles(INSTALL_WAIT)
+        fill_reads = [address for cycle, _arid, address in env.ar_log if cycle >= fill_start]
+        leaf_reads = Counter(fill_reads)
+        rewalked = [page for page in pages if leaf_reads[page["leaf"]] != 1]
+        metric("stlb_fill_pages", len(pages))
+        metric("stlb_fill_reads", len(fill_reads))
+        metric("stlb_fill_cycles", env.cycle - fill_start)
+        if rewalked:
+            sb.error(f"{len(rewalked)} pages had their leaf read other than once while the shared "
+                     f"TLB was filled, first " +
+                     ", ".join(f"{page['vaddr']:#x} ({leaf_reads[page['leaf']]})"
+                               for page in rewalked[:4]))
+
+        # One lookup per cycle. Each block of four takes one page filled through each port and
+        # sends it to another port, so no lookup can hit its own micro-TLB.
+        pools = [[page for page in pages if page["fill_port"] == port]
+                 for port in range(NUM_PORTS)]
+        derangements = [order for order in permutations(range(NUM_PORTS))
+                        if all(order[port] != port for port in range(NUM_PORTS))]
+        lookup_start = env.cycle + 4
+        lookups = []
+        for block in range(len(pages) // NUM_PORTS):
+            order = rng.choice(derangements)
+            for port in range(NUM_PORTS):
+                page = pools[order[port]].pop()
+                item = self.read(page, rng, at=lookup_start + NUM_PORTS * block + port)
+                env.ports[port].items.append(item)
+                lookups.append((port, page, item))
+        await self.drain(len(pages) * settings["cycles_per_walk"])
+
+        # Every lookup a shared-TLB hit
+        counters = env.miss_counters
+        latencies = Counter()
+        wrong = []
+        for port, page, item in lookups:
+            record = self.last_request(port, item)
+            latency = None if record.first_valid is None else record.first_valid - record.accept
+            latencies[latency] += 1
+            if latency != STLB_HIT_LATENCY:
+                wrong.append(f"set {page['set']} page {page['vaddr']:#x} on port {port}, filled "
+                             f"through port {page['fill_port']}: {latency} cycles")
+            if counters is not None:
+                self.check_lookups(f"set {page['set']}", record, 1)
+        lookup_reads = [(cycle, address) for cycle, _arid, address in env.ar_log
+                        if cycle >= lookup_start]
+        metric("stlb_fill_lookups", len(lookups))
+        metric("stlb_fill_lookups_not_hit", len(wrong))
+        metric("stlb_fill_lookup_reads", len(lookup_reads))
+        metric("stlb_fill_lookup_latency",
+               " ".join(f"{latency}:{count}" for latency, count in
+                        sorted(latencies.items(), key=lambda pair: (pair[0] is None, pair[0]))))
+        if wrong:
+            sb.error(f"{len(wrong)} of {len(lookups)} lookups of a full shared TLB were not "
+                     f"{STLB_HIT_LATENCY}-cycle hits, first " + "; ".join(wrong[:6]))
+        if lookup_reads:
+            sb.error(f"{len(lookup_reads)} PTE reads while every page was held in the shared TLB, "
+                     f"first at {lookup_reads[0][1]:#x} in cycle {lookup_reads[0][0]}")
+
+    def read(self, page, rng, **extra):
+        vaddr = page["vaddr"] | (rng.randrange(0x1000) & ~0x7)
+        return request(vaddr, ACCESS_READ, page["priv"], 0, 1, **extra)

@@ -13,6 +13,7 @@ MISS_TESTS = [
     "SharedProcessTest",
     "ReadyHeldFenceTest",
     "MicroTlbReplacementTest",
+    "SharedTlbFillTest",
 ]
 
 
