@@ -107,7 +107,8 @@ Top-level tests
        reset, after each port is granted last and after random traffic)
    * - misses
      - ``WalkEndLookupTest``, ``WaitingInstallTest``, ``SharedProcessTest``,
-       ``ReadyHeldFenceTest``, ``MicroTlbReplacementTest`` (see Miss tests)
+       ``ReadyHeldFenceTest``, ``MicroTlbReplacementTest``, ``SharedTlbFillTest`` (see Miss
+       tests)
    * - satp and merging
      - ``SatpChangeTest``, ``LastBeatJoinTest``, ``SatpRaceTest``, ``StaleSatpReplayTest``,
        ``SharedAsidRootsTest``, ``RootChangeFenceTest``, ``SatpSameCycleTest`` (both ports of
@@ -174,6 +175,65 @@ environment variable ``BG_SEEDS`` (comma-separated) when it is set, and
 both builds. A fault planted in a scratch copy of the port, which checked every micro-TLB hit
 on a fetch port as an execute, failed ``AccessTypePortTest`` on the small build with 28
 mismatches against the model.
+
+Macro-model builds
+~~~~~~~~~~~~~~~~~~
+
+The flow reads the RTL with ``BG_ASAP7`` defined. ``bg_sram_sp`` then tiles the shared TLB's
+word from ``fakeram_32x46`` macros in the small build (8 slices) and ``fakeram7_128x64`` macros
+in the large one (6 slices, the top one padded), and ``bg_clock_gate`` instantiates the
+library's ICG cell. We build ``bg_tlb_top`` of both builds that way as well, with our own macro
+models from ``rtl/asap7``, the ICG model from ``dv/gates`` and the bound checkers, and
+``dv/top/test_asap7.py`` runs three tests on them in ``make test`` and ``make coverage``:
+
+- ``LatencyTest`` needs each shared-TLB hit in 3 cycles, so a tiling whose read data never
+  reaches the lookup fails it at the ports.
+- ``SharedTlbFillTest`` reads back every way of every set as a 3-cycle hit with no walk, so a
+  missing slice or a lost address bit fails it at the ports.
+- ``RandomTrafficTest`` compares every translation with the reference model.
+
+In all three, the shared TLB's checker compares every RAM read with the writes before it
+(``a_read_matches_writes``). These builds are compiled without coverage, because they take
+other branches of ``bg_sram_sp`` and ``bg_clock_gate`` than the builds that the coverage rows
+count. The macro models have the macros' pins and a one-cycle read, and the flow keeps the
+macros themselves as black boxes.
+
+As deliberate test bugs, one-line faults were planted in scratch copies of each tiling branch
+and of the ICG branch, and the three tests were run on the build that takes the branch. The
+table counts them with the checkers bound and, for the faults caught, with the checkers left
+out so that only the ports are watched.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Branch
+     - Faults
+     - Caught with checkers
+     - Caught at the ports
+     - Not caught
+   * - ``fakeram7_128x64`` tiling (large)
+     - 17, and one that did not build
+     - 13
+     - 13
+     - 3 equivalent (slice width 46, pad of ones, inverted address), ``ce_in`` tied high
+   * - ``fakeram_32x46`` tiling (small)
+     - 18
+     - 13
+     - 13
+     - 4 equivalent (the pad is zero bits wide), ``ce_in`` tied high
+   * - ICG cell (both)
+     - 8
+     - 5
+     - not run
+     - ``SE`` tied to the enable (equivalent), ``ENA`` or ``SE`` tied high
+
+Each fault caught with checkers fired ``a_read_matches_writes`` (the tilings) or the activity
+and bound checkers (the clock gate). At the ports, most tiling faults only turn hits into walks,
+which ``LatencyTest`` and ``SharedTlbFillTest`` see as latency and as PTE reads. A dropped
+address bit and a missing slice, and in the small build an inverted macro clock, are seen at the
+ports by ``SharedTlbFillTest`` alone. A ``ce_in`` tied high makes the macros read in idle cycles, and an ``ENA`` or ``SE`` tied
+high keeps the walker's clock running. Both change power only, and no test sees them, because
+``ActivityTest`` samples the enables ahead of the macros and the ICG cell.
 
 Walk latency
 ~~~~~~~~~~~~
@@ -319,6 +379,12 @@ Miss tests
        walks, hit some entries, miss new pages, then request every page again.
      - Each latency (1 for a micro-TLB hit, 3 for a shared-TLB hit) against a separate tree-PLRU
        model, and each page walked once per order.
+   * - ``SharedTlbFillTest``
+     - One satp over hand-built tables with exactly ``STLB_WAYS`` non-global 4 KiB pages in
+       every shared-TLB set, with random tags, frames and permissions. Every page is walked once
+       through one of the four ports, then looked up from another port, one lookup per cycle.
+     - Each leaf PTE read exactly once during the fill. Every lookup a shared-TLB hit in 3
+       cycles with no PTE read, which the ports alone show.
 
 Formal proofs
 -------------
@@ -1041,7 +1107,8 @@ folder decides which rows of the report the file feeds.
 
 The iommu core row shows the TLB block's units as the IOMMU instantiates them. It is given for
 information only, because those units are held to the target in the first three rows. Checkers,
-binds and ``rtl/asap7`` are never counted. The report also gives the figures of each IOMMU unit
+binds and ``rtl/asap7`` are never counted, and the macro-model builds are compiled without
+coverage. The report also gives the figures of each IOMMU unit
 and names the files that hold no line or branch point (``bg_iommu_top``, ``bg_iommu_pkg`` and
 the interfaces, which contain only declarations and continuous assignments).
 
