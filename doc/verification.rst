@@ -1062,9 +1062,9 @@ Coverage
 --------
 
 ``make coverage`` is the test run that CI counts and the coverage measurement in one pass. It
-runs the whole pytest suite with every Verilator model built with line and user coverage
-(``--coverage-line --coverage-user``), with assertions on and from random initial state as in
-``make test``, and adds the random regression: ``RandomTrafficTest`` and ``FenceRandomTest``
+runs the whole pytest suite with every Verilator model but the macro-model builds built with
+line and user coverage (``--coverage-line --coverage-user``), with assertions on and from random
+initial state as in ``make test``, and adds the random regression: ``RandomTrafficTest`` and ``FenceRandomTest``
 on both builds, one simulation per seed listed in ``dv/tests/cases/regression.json``
 (``dv/top/regression_random.py``, which ``make test`` does not collect). The items are spread
 over ``JOBS`` pytest-xdist workers, by default the number of cores that ``nproc`` reports. The
@@ -1186,11 +1186,9 @@ it finds there, so the list follows that module (see IOMMU verification, Coverag
 Results
 ~~~~~~~
 
-We ran ``make coverage`` on the current RTL with two pytest workers (``JOBS=2``) on a shared
-machine, with the QEMU and Spike cross-checks left out (``COVERAGE_ARGS="--ignore dv/qemu"``),
-because the spike package was not installed there. The cross-checks feed no row. All 292 items
-passed in 18.5 minutes, and the target failed on one check only: the IOMMU's data holds no
-cover point (see IOMMU verification, Coverage).
+We ran ``make coverage`` on the current RTL inside ``.ci/run``, with two pytest workers on two
+cores. All 425 items ran in 35.9 minutes: 419 passed and 6 are the L2's known failures. The
+target passed.
 
 .. list-table::
    :header-rows: 1
@@ -1201,14 +1199,14 @@ cover point (see IOMMU verification, Coverage).
      - merged
      - iommu
    * - lines
-     - 837/844 (99.2 %)
-     - 844/851 (99.2 %)
-     - 844/851 (99.2 %)
+     - 848/855 (99.2 %)
+     - 855/862 (99.2 %)
+     - 855/862 (99.2 %)
      - 339/339 (100.0 %)
    * - branches
-     - 351/351 (100.0 %)
-     - 355/355 (100.0 %)
-     - 355/355 (100.0 %)
+     - 354/354 (100.0 %)
+     - 358/358 (100.0 %)
+     - 358/358 (100.0 %)
      - 139/140 (99.3 %)
    * - cover points hit
      - 69 of 69
@@ -1216,7 +1214,7 @@ cover point (see IOMMU verification, Coverage).
      - 70 of 70
      - none measured
 
-The iommu core row, which has no target, gave 840/851 lines (98.7 %) and 353/355 branches
+The iommu core row, which has no target, gave 851/862 lines (98.7 %) and 356/358 branches
 (99.4 %).
 
 Known limits of the figures:

@@ -131,7 +131,10 @@ plan's review in [Design review](doc/design_review.rst). Software encodings are 
 | `NUM_WALKERS` | 1 | 2 |
 
 `rtl/bg_small.f` and `rtl/bg_large.f` list the sources and set these parameters on
-`bg_tlb_top`. `rtl/bg_check.f` adds the bound checker modules for simulation.
+`bg_tlb_top`. `rtl/bg_check.f` adds the bound checker modules for simulation. The flow reads
+the sources with `BG_ASAP7` defined, which tiles the shared TLB's RAM from fakeram macros and
+puts the library's ICG cell in the walkers' clock gate. The tests in `dv/top/test_asap7.py` run
+that RTL with the macro models of `rtl/asap7` and the ICG model of `dv/gates`.
 
 ## Use
 
@@ -145,8 +148,8 @@ make lint elab coverage formal mutants
 |---|---|
 | `lint` | Verilator `-Wall` and slang on each build, waivers in `rtl/bg_lint.vlt` |
 | `elab` | Yosys (read_slang) on each build: no latch outside the clock gate, no loop, no undriven or multiply driven net |
-| `test` | pytest over `dv/` without coverage builds, for developers: unit testbenches of the shared TLB and the walker, the reference model's own tests, every top-level test on both builds, the QEMU and Spike cross-checks, the IOMMU's unit and top-level tests, and the L2's unit and top-level tests in both configurations (`JOBS` sets the pytest-xdist workers, `nproc` by default) |
-| `coverage` | the whole pytest suite once in coverage builds (assertions on, random initial state), plus ten seeds each of `RandomTrafficTest` and `FenceRandomTest` on both builds; writes `build/coverage/results.xml`, which CI counts, and the line, branch and cover-point report of the TLB block and the IOMMU, with the L2's lines and branches for information |
+| `test` | pytest over `dv/` without coverage builds, for developers: unit testbenches of the shared TLB and the walker, the reference model's own tests, every top-level test on both builds, `LatencyTest`, `SharedTlbFillTest` and `RandomTrafficTest` again on both builds with `BG_ASAP7` defined and the macro and ICG models, the QEMU and Spike cross-checks, the IOMMU's unit and top-level tests, and the L2's unit and top-level tests in both configurations (`JOBS` sets the pytest-xdist workers, `nproc` by default) |
+| `coverage` | the whole pytest suite once in coverage builds (assertions on, random initial state), apart from the macro-model builds, which count in no row and are built without coverage, plus ten seeds each of `RandomTrafficTest` and `FenceRandomTest` on both builds; writes `build/coverage/results.xml`, which CI counts, and the line, branch and cover-point report of the TLB block and the IOMMU, with the L2's lines and branches for information |
 | `formal` | the SymbiYosys jobs in `dv/formal` but those of `formal-extra`, one target `formal-<job>` each |
 | `formal-extra` | `progress`, `progress_two_walkers`, `progress_repeat`, `progress_reach`, `stlb_walkers`, `stlb_bound_walkers` and `iommu_read_order_deep` (outside CI) |
 | `mutants` | the rows of `dv/mutants/mutants.csv` caught by a unit testbench, each applied to a copy and run against its test, and the eqy proof of row 19, then the IOMMU's rows of `dv/mutants/iommu_mutants.csv` |
@@ -212,12 +215,13 @@ after the AR transfer.
 |---|---|---|---|---|
 | micro-TLB hit latency | 1 | 1 | 1 | `test` (`LatencyTest`) |
 | shared-TLB hit latency | 3 | 3 | 3 | `test` (`LatencyTest`) |
+| shared TLB filled by walks, then every page looked up from another port | every lookup a 3-cycle hit, no PTE read | 128 of 128, 0 reads | 512 of 512, 0 reads | `test` (`SharedTlbFillTest`, also with `BG_ASAP7` and the macro models) |
 | shared-TLB hits of four ports in one cycle, by service position | interface order | 3, 4, 5, 6 | 3, 4, 5, 6 | `test` (`LookupRotationTest`) |
 | three-level walk, uncontended | 70 | 66 | 66 | `test` (`LatencyTest`) |
 | three-level walk, four ports missing in one cycle, requests that find a walker or an equal walk | 70 | 66 | 67 | `test` (`LatencyTest`) |
 | four different pages missed in one cycle, each response | none | 66, 134, 181, 228 | 66, 67, 114, 115 | `test` (`LatencyTest`) |
 | micro-TLB hits per cycle per port | 1 | 1.00 | 1.00 | `test` (`LatencyTest`) |
-| second walk of one page and satp while the first is in flight or its leaf waits | 0 | 0 of 18,451 walks in 41 runs | 0 of 18,446 walks in 41 runs | `test` (walk counter) |
+| second walk of one page and satp while the first is in flight or its leaf waits | 0 | 0 of 18,579 walks in 42 runs, and 0 of 776 in the 3 runs with the macro models | 0 of 18,958 walks in 42 runs, and 0 of 1,247 in the 3 runs with the macro models | `test` (walk counter) |
 | shared-TLB lookups per request between two fence acceptances | 2 at most | 2 | 2 | `test` (lookup counter, `a_two_lookups_per_request`), proved unbounded at one and two walkers by `formal` (`miss_tracker_bound`, `miss_tracker_lookups`) |
 | shared-TLB lookups for one translation, and in all with `rsp_ready` high | 6 at most | 6, 5 | 6, 6 | `test` (lookup counter, `ReadyHeldFenceTest`) |
 | transfers in a reset cycle, first cycle included | 0 | 0 | 0 | `test` (`ResetHandshakeTest`, `ResetRandomTest`) |
@@ -263,7 +267,7 @@ after the AR transfer.
 | layout: core utilization and die | none | 41.3 %, 119.72 x 119.72 um | 41.3 %, 163.48 x 163.48 um | `pnr` |
 | routed netlist from X in Icarus, reset ending with `qreq_n` high and low | known, and the Q-Channel states of the interface | pass, both | pass, both | `gates-routed` |
 | routed netlist under `LatencyTest` | pass | pass, same figures as RTL | pass, same figures as RTL | `gates-routed` |
-| `.ci/run` on a clean clone of this code's last code commit, empty HOME | half an hour on eight cores (aim), under 100 minutes on two | two cores (`taskset -c 6-7`) beside layout and mutant runs on the other six: 424 passed, 0 failed, 5,990 s (99.8 min), with 411 test items passed and 6 marked known failures. The formal stage, one job at a time beside the tests from the start, took 5,924 s of it. No run on eight free cores was made for this code. | | `.ci/run` (`make lint elab coverage formal mutants`) |
+| `.ci/run` on a clean clone of this code's last code commit, empty HOME | half an hour on eight cores (aim), under 100 minutes on two | two cores (`taskset -c 6-7`) of an otherwise idle machine: 432 passed, 0 failed, 3,024 s (50.4 min), with 419 test items passed and 6 marked known failures. The tests took 2,155 s and the mutants 825 s after them, and the formal stage, one job at a time beside them from the start, took 1,712 s. No run on eight free cores was made for this code. | | `.ci/run` (`make lint elab coverage formal mutants`) |
 | lint waivers, coverage exclusions and timing exceptions, each with its reason | every one | 4 waivers in `rtl/bg_lint.vlt` (one for the IOMMU's tied miss tracker), 5 exclusions in `dv/coverage/exclusions.csv` (2 in the small build, 3 IOMMU default arms), 1 false path (`qreq_n`, synchronized) in `syn/constraints.sdc`, each with its reason | | `lint`, `coverage`, `pnr` |
 | corner cases of the requirements, each driven by a named test (see Verification, Top-level tests) | pass | pass | pass | `test` |
 | held response withdrawn by a fence of the other hart after its hart left the captured satp and wrote it back, alone and beside a walk from the other root's cached pointers 0 to 6 cycles later | the captured root's frame in every sub-case | 17 of 17 | 17 of 17 | `test` (`SatpReturnTest`) |
@@ -552,11 +556,13 @@ limit of a measurement, with its reason. The tests that fail are marked in
 | Murphi models | The models leave out global entries, the walk cache, Svnapot, the superpage flags and PTE changes, the message model has one port per hart and one walker, and the join of a waiting request to a new walk is not reached in the pipeline model (see Ordering and replay, What the models leave out). |
 | coverage counters | Verilator 5.052 generates no counter for the case arms of `vpn_mask` in `bg_pkg` and `vpn_part` in `bg_ptw`, so seven lines read zero in every run and count as missed. Toggle, expression and FSM coverage are not measured. |
 | gate-level scope | `make gates` runs the synthesized netlists with zero delay and no SDF. The walk and lookup counters need internal nets, so they are off in gate-level runs. The IOMMU's netlists run `GateTest` without the bound checkers, which are not part of a netlist. Their RLAST, WLAST, RRESP and BRESP come from register-slice payload flops without reset, so the reset check holds them known only while their valid is high. |
-| CI time | The half-hour aim is stated for eight cores, and no run of this code on eight free cores was made. The run on two cores took 99.8 minutes, just inside the 100 minutes for two, beside layout and mutant runs on the machine's other cores, and its longest stage was the formal jobs, which run one at a time on two cores. The L2's 92 test items took 1,502 s of worker time in that run. The tests run once, in the coverage pass, and the proofs run beside the tests and the mutants from the start. |
+| CI time | The half-hour aim is stated for eight cores, and no run of this code on eight free cores was made. The run on two cores took 50.4 minutes on an otherwise idle machine, inside the 100 minutes for two. The tests and then the mutants set its length, and the formal jobs, one at a time on two cores, ran beside them. The L2's 92 test items took 1,175 s of worker time in that run. An earlier run of the code before the macro-model builds, beside layout runs on the machine's other cores, took 99.8 minutes, most of it in the formal jobs. The tests run once, in the coverage pass, and the proofs run beside the tests and the mutants from the start. |
 | satp departure checks | The port's departure bit is checked through its use: the miss tracker's checker asserts that a slot whose hart has left its satp takes no shared-TLB hit, makes no walk-cache probe and joins or takes only a walk from the root, and the miss-tracker proofs take the bit as a free input. No assertion or proof checks the bit itself against the satp history of its entry. `SatpReturnTest` and `ContextReturnTest` check the outcome at the ports. |
 | walks beside a walk of one key | A request of a hart that the starting walk-cache entry was not cached for, and a request whose hart has left its satp since its transfer, each start their own walk beside a walk of their key that started from a walk-cache entry, so that page and satp are walked twice at once, as the Bluegrass-TLB interface states (Misses). The walk counter excuses these two cases. |
 | `SatpReturnTest` in the small build | With one walker, the older held request always keeps the walker, so the other port joins its root walk and the side-by-side walk of the second case never happens in the small build. It happens in 10 of the 14 offsets in the large build, and the answer of the held request is checked at every offset in both builds. |
 | `ContextReturnTest` sequence | The IOMMU cannot hold a read in the core across a command, because a command completes only after every older transaction. The test therefore switches the device to the second context before the held read's walk reads its first PTE, with no command between, and sends the read back with a command that does not cover it after the device has written its first context back. |
+| macro-model scope | CI runs the RTL with `BG_ASAP7` defined for the TLB block's two builds only, in `LatencyTest`, `SharedTlbFillTest` and `RandomTrafficTest`. The IOMMU's RTL with `BG_ASAP7` (its shared TLB in flops, its walkers behind the ICG cell) is simulated only as a netlist by `make gates-iommu`, outside CI, and the L2's tiling of `fakeram7_256x256` macros is simulated by no test. `make lint` and `make elab` read the behavioural branches only. The macro models are our own, with the macros' pins and a one-cycle read. |
+| faults seen in power only | In scratch copies, a macro's `ce_in` tied high in either tiling, and the ICG cell's `ENA` or `SE` tied high, passed the three tests on the macro-model builds, and the ICG faults passed `ActivityTest` on them too. The macros then read in idle cycles, or the walker's clock keeps running, and no port shows it. `ActivityTest` and the activity checker sample the enables ahead of the macros and the ICG cell, so no check sees these faults (see Verification, Macro-model builds). |
 | layout commit | Both builds and the IOMMU were laid out from commit af10466, whose RTL, flow configs and SDC equal this commit's, and not from this commit itself. |
 | IOMMU coverage | One branch of `bg_iommu_resp` (line 183, the write error state waiting while the B slice is full) is never taken. The address channel hands off an error only once every issued transaction of its channel has completed, so the B slice should then be empty, but this was not proved, and the branch stays in the count. The core's units inside the IOMMU are reported apart for information and held to the target in the TLB block's rows. 17 of the core's cover points cannot be reached in the IOMMU, because commands use only the first fence port. |
 | IOMMU proof sizes | The IOMMU channel proofs run at ID width 1, burst lengths 0 and 1 and at most three open transactions (four in `iommu_read_order_deep`), with 2 page-number bits and 2 data bits free, against 16 open transactions in the design. W routing (`iommu_write_routing`) is bounded at 10 cycles, the W router and response unit jobs at 20 cycles. That every transaction is answered is proved for the read channel only (`iommu_read_bound_free`), and in cycles that no neighbour blocks, not in plain cycles. A read job that assumed neighbours answering within 2 cycles and a write job in the unblocked form each ran over 20 minutes in PDR without a result, and a BMC of the write job found no counterexample up to step 12. Neither was kept, so the write channel's bound is checked in simulation only. Whether 3 is the least step constant was not found, and the per-transaction totals, 4 x (AxLEN + 5) cycles for a read and 6 x (AxLEN + 5) for a write, are an argument over the proved step bound. |
